@@ -1,0 +1,303 @@
+Sarria-NPU microarchitecture
+============================
+
+Sarria-NPU runs one job at a time on one clock. A sequencer (``sn_cmd``) walks
+the ring and issues operations to the units, one operation interface per unit.
+Weights stream from memory through a loader into a 64x32 ternary array, whose
+sums drain through a fixed epilogue into the scratchpad. Norms, A8 passes and
+attention run on a vector path that reads and writes the scratchpad eight
+values per cycle. The tied head streams embedding rows and writes logits. The
+interface seen by software is in ``interface.rst``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``sn_csr``
+     - APB4 registers, ring registers, interrupt, error log, counters
+   * - ``sn_cmd``
+     - Ring walk, descriptor checks, job, window and layer loops, completions, abort
+   * - ``sn_dma``
+     - AXI4 master, read and write clients, realignment, 4 KiB splits, response errors
+   * - ``sn_wld``
+     - Panel fetch, trit unpacking and code 3 check, panel buffers, tile stream, table loader
+   * - ``sn_tmx``
+     - Ternary array, accumulators, drain into the epilogue
+   * - ``sn_rnd``
+     - Epilogue scale and K/V quantize stages, vector divider
+   * - ``sn_rope``
+     - Epilogue rotation of Q and K
+   * - ``sn_ffn``
+     - Epilogue sink: SiLU and product into the F store, residual into X, Q into the A buffer
+   * - ``sn_nrm``
+     - RMSNorm and A8 passes
+   * - ``sn_att``
+     - Scores, softmax weights, weighted V sum
+   * - ``sn_head``
+     - Embedding, tied head, argmax, top-40 and sampling
+   * - ``sn_spm``
+     - Scratchpad regions and their ports, K/V spill and fill
+
+Every unit boundary is a SystemVerilog interface in ``rtl/if`` with one modport
+per side. Streams use valid and ready. The exceptions are responses to read
+requests (DMA data, scratchpad reads), which have no ready, because a client
+only asks for what it can take. ``sn_job_if`` carries the job's shape and
+section addresses, which ``sn_cmd`` computes once per job, and a ``flush``
+pulse that returns every unit to idle after a fault or an abort.
+
+Operations
+----------
+
+``sn_cmd`` issues one operation at a time to each unit on an ``sn_op_if``.
+An operation is taken when ``valid`` and ``ready`` are both high and ends with
+a one-cycle ``done``. A unit may raise ``fault`` with a completion code and a
+detail word. ``sn_cmd`` never issues an operation before the operations whose
+results it reads are done. The fields of ``op_t`` that each kind uses are
+listed below. Slots are indices into the block buffers, starting at ``slot``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Unit
+     - Fields
+     - Action
+   * - ``OP_TBL_JOB``
+     - wld
+     - none
+     - Load EXP, SIGMOID, cos, sin and alpha for the whole job
+   * - ``OP_TBL_NORM``
+     - wld
+     - ``norm_sel``, ``wsel``
+     - Load ``norm[norm_sel]`` into norm weight set ``wsel`` of ``sn_nrm``
+   * - ``OP_EMBED``
+     - head
+     - ``row``, ``token``
+     - X[row] = S(R(E8[token] g[token], 4096))
+   * - ``OP_NORM``
+     - nrm
+     - ``row``, ``count``, ``slot``, ``wsel``
+     - For each of ``count`` rows from ``row``: RMSNorm of X with weight set
+       ``wsel`` into the H buffer, then A8 into code buffer slot ``slot + i``
+   * - ``OP_A8``
+     - nrm
+     - ``count``, ``slot``, ``src``, ``codes``
+     - A8 of ``count`` rows of region ``src`` (A over D values, or F over F
+       values) into code region ``codes`` (code buffer or F codes), same slots
+   * - ``OP_MATMUL``
+     - wld and tmx
+     - ``layer``, ``matrix``, ``row``, ``count``, ``slot``, ``codes``
+     - Matrix ``matrix`` (gate means the gate and up pair) of layer ``layer``
+       against ``count`` rows of codes in region ``codes`` from ``slot``. The
+       window rows are ``row`` to ``row + count - 1``. Results go down the epilogue
+   * - ``OP_ATTEND``
+     - att
+     - ``row``, ``slot``
+     - Attention of query position ``row`` over positions 0 to ``row``, all
+       heads. Q is read from A buffer slot ``slot`` and the output overwrites it
+   * - ``OP_HEAD``
+     - head
+     - ``slot``, ``addr``
+     - Logits of the final-norm codes in code buffer slot ``slot``, written to
+       ``addr``. ``done_data`` returns the chosen token
+   * - ``OP_SPILL``, ``OP_FILL``
+     - spm
+     - ``layer``, ``row``, ``count``
+     - Copy K/V records between the bank and the cache (not built yet)
+
+A matmul is complete when ``sn_tmx`` has signalled ``done`` and the epilogue
+sink that received its last beat has pulsed ``last_done`` on its
+``sn_sink_if`` (``sn_ffn`` for Q, O, gate, up and down, ``sn_spm`` for K and
+V). ``sn_wld`` signals ``done`` for a matmul once its last tile has left, so it
+can take the next matmul's operation early and prefetch its panels.
+
+Job loop
+--------
+
+For each generation step ``sn_cmd`` runs one full prefill of the window (the
+cache is not used yet). With T rows and D, F and H from the descriptor:
+
+1. ``OP_EMBED`` for rows 0 to T-1.
+2. For each layer: ``OP_TBL_NORM`` for ``norm[2l]`` (set 0) and ``norm[2l+1]``
+   (set 1), then three phases, each over all blocks before the next starts.
+
+   - KV, blocks of up to 64 rows: ``OP_NORM`` (set 0), ``OP_MATMUL`` K, ``OP_MATMUL`` V.
+   - Attention, blocks of up to 32 rows: ``OP_NORM`` (set 0), ``OP_MATMUL`` Q,
+     ``OP_ATTEND`` for each row, ``OP_A8`` from A to the code buffer, ``OP_MATMUL`` O.
+   - FFN, blocks of up to ``ffn_block_rows`` rows: ``OP_NORM`` (set 1),
+     ``OP_MATMUL`` gate and up, ``OP_A8`` from F to the F codes, ``OP_MATMUL`` down.
+
+3. ``OP_TBL_NORM`` for ``norm[2L]``, ``OP_NORM`` of row T-1 into slot 0, ``OP_HEAD``.
+4. The token write, then a wait for every write response.
+
+Blocks start at slot 0. Rows are independent within a phase, and the K/V of the
+whole prefix is built before any query row runs, so this order gives the
+contract's results.
+
+Matmul path
+-----------
+
+A panel is up to 64 consecutive output rows of one matrix with their whole
+input width K (D, or F for down). For the gate and up pair a panel is 32 gate
+rows and the same 32 up rows. The last panel of a matrix is clipped to the
+rows that exist, so ``out_rows`` is 64 or 32 for D outputs and a multiple of 16
+for F outputs. ``sn_wld`` fetches exactly the trit bytes of the rows that exist,
+checks every fetched trit for code 3, and keeps two panel buffers. It sends each
+64x32 tile as 16 beats of four rows, slices in increasing order, with rows and
+columns that do not exist set to zero. For a paired panel, tile rows 0 to 31
+are the gate rows and 32 to 63 the up rows.
+
+``sn_tmx`` keeps a tile for every row of the block before the next tile
+(weight-stationary), reading one 32-code slice of a row each cycle from the
+code region. When a panel's last tile has been applied it drains the panel
+while the next one accumulates. The drain order is row by row in block order,
+and within a row eight outputs per beat in increasing output index. For a
+paired panel the beats alternate gate and up over the same eight indices
+(gate 0-7, up 0-7, gate 8-15, and so on). Each beat carries the window row, the
+block slot, the output index of lane 0, the matrix (gate or up for a paired
+panel), the layer, the row's A8 maximum from the code region and ``last`` on
+the final beat of the matmul.
+
+The epilogue stages are fixed: ``sn_rnd`` scale (S(R(a m alpha, 127 2^18)) with
+alpha of the beat's layer and matrix), ``sn_rope`` (Q and K only, others pass),
+``sn_rnd`` quantize (K and V only, per-head A8 over 32 values, out on
+``sn_kv_wr_if``), then ``sn_ffn`` for everything else. Four consecutive beats of
+one row hold one head, which rotation and per-head quantization need.
+
+``sn_ffn`` writes Q values to A buffer slot ``slot``, adds O and down values to
+X row ``row`` with saturation, and for gate and up computes
+``ff = S(R(S(R(gate s, 65536)) up, 4096))`` into F store slot ``slot``.
+
+Scratchpad
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Rows
+     - Word
+     - Ports
+   * - X prefix
+     - ``C_CAP`` window rows
+     - eight 20-bit values
+     - read: nrm, ffn. write: head, ffn
+   * - H buffer
+     - 2 rows
+     - eight 20-bit values
+     - read: nrm. write: nrm
+   * - A buffer
+     - 32 slots
+     - eight 20-bit values
+     - read: nrm, att. write: ffn, att
+   * - F store
+     - ``ffn_block_rows`` slots
+     - eight 20-bit values
+     - read: nrm. write: ffn
+   * - code buffer
+     - 64 slots, D codes and a maximum
+     - 8 codes written, 32 read
+     - read: tmx, head. write: nrm
+   * - F codes
+     - same slots as the F store, F codes and a maximum
+     - 8 codes written, 32 read
+     - read: tmx. write: nrm
+   * - K/V bank
+     - ``C_CAP`` positions, K and V codes, H maxima each
+     - 8 codes written, 128 read
+     - read: att. write: rnd
+
+Vector regions are addressed by region, row (window row for X, slot for the
+others) and word, where word ``w`` holds values ``8w`` to ``8w+7``. Code
+regions are addressed by slot and word or 32-code slice. Read responses come
+back in request order and cannot be refused. A region that several clients
+share is arbitrated in ``sn_spm``, although the job loop never drives two of
+them at once.
+
+The F store lies over the K and V code arrays, six 20-bit values to each
+128-bit word, which is why ``ffn_block_rows`` in ``sn_pkg`` derives the FFN
+block from the bank as built: 64 rows at full size and 9 in the cut build. The
+F codes of a slot are written over the start of that slot's own F values. The
+A8 pass reads a word before any code lands on it, because codes are packed
+more densely than values.
+
+Vector path
+-----------
+
+``sn_nrm`` runs norms and A8 passes. A norm reads the X row once for the sum
+of squares ``u = 2 ΣX² + 4295``, takes ``r = floor(sqrt(u))`` with a 25-bit
+pipelined restoring root, reads the row again and sends ``4 X w`` with divisor
+``r`` through the vector divider into the H buffer while it tracks the
+maximum. An A8 pass reads the vector once for its maximum ``m`` and again to
+send ``127 X`` with divisor ``m``, writing the codes and ``m``. The vector
+divider in ``sn_rnd`` takes one divisor per vector, forms its reciprocal once
+and corrects each quotient and remainder before rounding, eight values per
+cycle. ``sn_att`` uses the same divider for ``S(R(a, b))``.
+
+The contract names a 24-iteration restoring root, which is exact only for
+``u < 2^48``. At D = 512 a row of residuals at -524288 gives ``u = 2^48 + 4295``.
+We keep the definition ``r = floor(sqrt(u))`` and run the root for 25 result
+bits, which agrees with every 24-iteration form wherever ``u < 2^48``.
+
+Attention
+---------
+
+``sn_att`` takes a query row and handles four heads at a time. The first pass
+reads 128 K codes and four maxima per position from the bank, dequantizes with
+``S(R(q m, 127))``, multiplies by Q and sums each head's 32 products into a
+45-bit score sum. The scores ``R(R(t, 4096) 46341, 2^18)`` go to a score buffer
+while each head's maximum is tracked. The second pass turns each score into an
+EXP weight (``j = R(max - score, 64)``, zero past 1024) and accumulates 128
+numerators and four denominators against dequantized V. The divider then
+writes ``S(R(a, b))`` back over the query's Q in the A buffer.
+
+Table loader
+------------
+
+``sn_wld`` writes tables one entry per cycle on ``sn_tbl_if``. Each owner
+keeps the entries whose ``id`` it holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``id``
+     - Owner
+     - ``index``
+     - Source
+   * - ``TBL_EXP``
+     - att, head
+     - j, 0 to 1024
+     - ``EXP[j]``
+   * - ``TBL_SIGMOID``
+     - ffn
+     - j, 0 to 1024
+     - ``SIGMOID[j]``
+   * - ``TBL_COS``, ``TBL_SIN``
+     - rope
+     - 16 p + i
+     - ``cos[p][i]``, ``sin[p][i]``
+   * - ``TBL_ALPHA``
+     - rnd
+     - 7 l + m
+     - ``alpha[l][m]``
+   * - ``TBL_NORM``
+     - nrm
+     - ``D_MAX wsel + i``
+     - ``norm[norm_sel][i]``
+
+Bus clients
+-----------
+
+``sn_dma`` serves four read clients (cmd, wld, head, spm) and three write
+clients (cmd, head, spm). A read request names a 4-byte aligned address and a
+length in 4-byte words. The data returns realigned, so word 0 of the request is
+in bits 31:0 of the first beat, with ``data_last`` on the final beat and any
+unused words of that beat zero. A client makes a request only when it has room
+for all of its data. A write request names a 16-byte aligned address and a beat
+count, and the beats follow with their strobes. ``sn_dma`` collects each
+burst's data before it issues the address, so the W channel never waits on a
+unit.

@@ -1,0 +1,636 @@
+Sarria-NPU interface specification
+==================================
+
+Sarria-NPU is seen by the host through an APB4 register block and by memory
+through one AXI4 master. The host builds a ring of job descriptors in memory,
+points the engine at it and writes the ring tail. The engine fetches each
+descriptor, runs the job, writes its results and a status block, and advances
+the ring head. Everything here is what a testbench or driver can observe at
+the ports. Arithmetic follows the INT-C16 integer contract v1.1, section
+"Representation and exact arithmetic", at every shape inside the limits below.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. There is one clock domain and one reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Engine, APB and AXI clock, 450 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes, must be all ones (partial writes are ignored with PSLVERR)
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - Low during reset, otherwise every access completes in its first access cycle
+   * - ``pslverr``
+     - out
+     - 1
+     - See the register map
+   * - ``m_axi_ar*``
+     - out/in
+     - see below
+     - Read address channel: ``arid`` (4, always 0), ``araddr`` (32), ``arlen`` (8),
+       ``arsize`` (3, always 4), ``arburst`` (2, always INCR), ``arcache`` (4, 0011),
+       ``arprot`` (3, 000), ``arvalid``, ``arready``
+   * - ``m_axi_r*``
+     - in/out
+     - see below
+     - Read data channel: ``rid`` (4), ``rdata`` (128), ``rresp`` (2), ``rlast``,
+       ``rvalid``, ``rready``
+   * - ``m_axi_aw*``
+     - out/in
+     - see below
+     - Write address channel, same fields as AR (``awid`` always 0)
+   * - ``m_axi_w*``
+     - out/in
+     - see below
+     - Write data channel: ``wdata`` (128), ``wstrb`` (16), ``wlast``, ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - in/out
+     - see below
+     - Write response channel: ``bid`` (4), ``bresp`` (2), ``bvalid``, ``bready``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+
+AXI4 behaviour
+~~~~~~~~~~~~~~
+
+Every burst is INCR with full 16-byte beats, at most 16 beats long, and never
+crosses a 4 KiB boundary. Read and write addresses are 16-byte aligned. One
+read ID and one write ID are used, so read data returns in request order. At
+most 16 read bursts are outstanding. The write data of a burst is issued only
+after its address has been issued. All strobes are set except on token writes,
+which set only the two bytes of each token. ``rid`` and ``bid`` are not checked.
+A response of SLVERR or DECERR on any beat or write response is a fault
+(see Faults below).
+
+During reset ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and ``bready`` are
+low. The memory subsystem must be reset together with the engine, because the
+engine does not wait for responses to bursts issued before a reset.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Reads of unmapped
+addresses return zero with PSLVERR. Writes to read-only registers are ignored
+without error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x534E5055
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``; bit 1 ``ABORT`` (write 1, reads 0); bit 2 ``CNT_CLEAR``
+       (write 1, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``BUSY`` (a job is in progress); bit 1 ``PENDING`` (head differs from tail)
+   * - 0x010
+     - ``RING_BASE``
+     - RW
+     - 0
+     - bits 31:6 ring base address, bits 5:0 read as zero
+   * - 0x014
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - bits 15:0 number of 64-byte slots
+   * - 0x018
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - bits 15:0 doorbell, the slot after the last one posted
+   * - 0x01C
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - bits 15:0 the next slot the engine will take
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``DONE`` (a job ended with code OK); bit 1 ``ERROR`` (a job ended with
+       any other code, or a ring access failed)
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - bits 1:0 enable the matching ``IRQ_STATUS`` bits onto ``irq``
+   * - 0x028
+     - ``ERR_CODE``
+     - RO, bit 31 W1C
+     - 0
+     - bits 7:0 completion code of the first error; bit 8 ``RING_ERR`` (the
+       descriptor fetch or status write failed); bit 31 ``VALID``. Writing 1 to
+       bit 31 clears the log so the next error is recorded
+   * - 0x02C
+     - ``ERR_DETAIL``
+     - RO
+     - 0
+     - Detail word of the first error (see Completion codes)
+   * - 0x030
+     - ``ERR_SLOT``
+     - RO
+     - 0
+     - bits 15:0 ring slot of the first error
+   * - 0x040, 0x044
+     - ``CNT_CYCLES``
+     - RO
+     - 0
+     - Cycles with a job in progress, low and high words of a 48-bit count
+   * - 0x048, 0x04C
+     - ``CNT_BITLINEAR``
+     - RO
+     - 0
+     - Cycles with a matmul open in the ternary array
+   * - 0x050, 0x054
+     - ``CNT_BUSY``
+     - RO
+     - 0
+     - Cycles in which the array multiplies a loaded tile by a valid row slice
+   * - 0x058, 0x05C
+     - ``CNT_RD_BYTES``
+     - RO
+     - 0
+     - Bytes of read data accepted (16 per beat)
+   * - 0x060, 0x064
+     - ``CNT_WR_BYTES``
+     - RO
+     - 0
+     - Bytes of write data issued (16 per beat)
+
+The counters run from reset or ``CNT_CLEAR`` and are meant to be read while
+the engine is idle. A read of the low word does not freeze the high word.
+
+Register access rules
+~~~~~~~~~~~~~~~~~~~~~
+
+- ``RING_BASE`` and ``RING_SIZE`` can be written only while ``ENABLE`` is 0 and
+  ``BUSY`` is 0. A write at any other time is ignored and returns PSLVERR. A
+  write that is accepted also sets ``RING_HEAD`` and ``RING_TAIL`` to zero.
+- A ``RING_TAIL`` write with a value not below ``RING_SIZE`` is ignored and
+  returns PSLVERR. The doorbell can be written at any time, including while a
+  job runs. The engine compares head and tail again after every job.
+- The engine takes slot ``RING_HEAD`` whenever ``ENABLE`` is 1, no job is in
+  progress and ``RING_HEAD`` differs from ``RING_TAIL``. After a job it sets
+  ``RING_HEAD`` to ``(RING_HEAD + 1) mod RING_SIZE``.
+- Clearing ``ENABLE`` while a job runs lets that job finish. No further
+  descriptor is fetched until ``ENABLE`` is set again.
+- ``ABORT`` while a job runs ends it with code ABORTED and clears ``ENABLE``.
+  ``ABORT`` while idle only clears ``ENABLE``. An abort reaches idle, with the
+  status block written and the interrupt raised, within 2,000 cycles when the
+  memory answers within 150 cycles.
+- A write of ``IRQ_STATUS`` in the same cycle as an engine event that sets a bit
+  leaves the bit set. The same holds for ``ERR_CODE`` clear against a new error.
+
+Job ring
+--------
+
+The ring is ``RING_SIZE`` slots of 64 bytes at ``RING_BASE``. Slot ``i`` is at
+``RING_BASE + 64 i``. The host fills slots, then writes ``RING_TAIL``. Bytes
+0 to 47 of a slot are the descriptor and are only read by the engine. Bytes 48
+to 63 are the status block, written by the engine when the job ends.
+
+Descriptor
+~~~~~~~~~~
+
+All fields are little endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte offset
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - ``MODE``
+     - 0 greedy generation, 1 sampled generation, 2 scoring
+   * - 0
+     - 8
+     - ``KV_EN``
+     - Use the K/V cache for cached decode
+   * - 4
+     - 7:0
+     - ``L``
+     - Layers
+   * - 4
+     - 15:8
+     - ``H``
+     - Heads, D = 32 H
+   * - 4
+     - 31:16
+     - ``F``
+     - FFN width
+   * - 8
+     - 15:0
+     - ``V``
+     - Vocabulary size
+   * - 8
+     - 31:16
+     - ``C``
+     - Context in tokens
+   * - 12
+     - 15:0
+     - ``P_ROPE``
+     - Rows of the cos and sin tables
+   * - 16
+     - 15:0
+     - ``P``
+     - Prompt length (generation) or sequence length (scoring)
+   * - 16
+     - 31:16
+     - ``N``
+     - Tokens to generate (generation only)
+   * - 20
+     - 31:0
+     - ``IMAGE``
+     - Model image address
+   * - 24
+     - 31:0
+     - ``TOKENS``
+     - Token sequence address
+   * - 28
+     - 31:0
+     - ``LOGITS``
+     - Logits address
+   * - 32
+     - 31:0
+     - ``KV``
+     - K/V cache address
+   * - 36
+     - 31:0
+     - ``RAND``
+     - Random word address (sampled generation)
+   * - 40
+     - 
+     - reserved
+     - Ignored
+
+Unused bits of every field are ignored.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+A descriptor that breaks any rule below ends with BAD_DESCRIPTOR and a detail
+of zero. No other AXI traffic than the descriptor read and the status write
+takes place for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Rule
+   * - ``MODE``
+     - 0, 1 or 2
+   * - ``L``
+     - 1 to 12
+   * - ``H``
+     - 1 to 16, and not above the build's head capacity
+   * - ``F``
+     - 16 to 1376, a multiple of 16, not above the build's FFN capacity
+   * - ``V``
+     - 64 to 8192, a multiple of 4
+   * - ``C``
+     - 2 to 256, even, not above the build's context capacity
+   * - ``P_ROPE``
+     - C to 256, not above the build's table capacity
+   * - ``P``, ``N``
+     - Generation: P at least 1, N at least 1, P + N at most 65535.
+       Scoring: P from 2 to 65535, N ignored
+   * - addresses
+     - ``IMAGE``, ``TOKENS``, ``LOGITS``, ``KV`` and ``RAND`` 16-byte aligned
+
+The build capacities are parameters of ``sn_top``: 256, 16, 1376 and 256 in the
+full build, and 32, 4, 336 and 32 in the cut build used for layout.
+
+Status block
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte offset
+     - Field
+     - Meaning
+   * - 48
+     - ``CODE``
+     - Completion code in bits 7:0, bits 31:8 zero
+   * - 52
+     - ``GENERATED``
+     - Tokens written to the sequence (generation), zero for scoring
+   * - 56
+     - ``SCORED``
+     - Logit rows written (scoring), zero for generation
+   * - 60
+     - ``DETAIL``
+     - See Completion codes
+
+The status block is written as one 16-byte beat, after every data write of the
+job has received its write response. A host that reads a nonzero ``CODE`` also
+reads every logit and token of the job.
+
+Completion codes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+     - ``DETAIL``
+   * - 1
+     - OK
+     - Normal end
+     - 0
+   * - 2
+     - BAD_DESCRIPTOR
+     - A descriptor check failed
+     - 0
+   * - 3
+     - BAD_TOKEN
+     - A token read from the sequence is not below V
+     - Index of the token in the sequence
+   * - 4
+     - BAD_TRIT
+     - A fetched weight byte holds code 3
+     - Layer in bits 27:24, matrix in 18:16 (q 0, k 1, v 2, o 3, gate 4, up 5,
+       down 6), output row in 15:0
+   * - 5
+     - AXI_SLVERR
+     - SLVERR on a read beat or write response
+     - Byte address of the burst
+   * - 6
+     - AXI_DECERR
+     - DECERR on a read beat or write response
+     - Byte address of the burst
+   * - 7
+     - ABORTED
+     - ``ABORT`` was written
+     - 0
+
+On every code but OK, ``IRQ_STATUS.ERROR`` is set and the error log records the
+code if it is empty. Tokens and logits written before the fault stay in memory.
+``GENERATED`` and ``SCORED`` count only what was completely written.
+
+Ring access errors
+~~~~~~~~~~~~~~~~~~
+
+When the descriptor read itself returns SLVERR or DECERR, the engine writes a
+status block with the matching code and the slot address as detail, sets
+``ERR_CODE.RING_ERR``, raises ``IRQ_STATUS.ERROR``, advances the head and goes on
+with the next slot. When the status write returns an error, the code the block
+would have carried is recorded in ``ERR_CODE`` with ``RING_ERR`` set (if the log
+is empty), ``IRQ_STATUS.ERROR`` is raised and the head advances as usual. The
+ring never halts on its own, so a host sleeping on ``irq`` always wakes, and a
+job is never run twice.
+
+Model image
+-----------
+
+The model image is the blob layout of the INT-C16 integer contract v1.1
+(section "Artifact and block layout") generalized to the descriptor's shape.
+Sections follow each other without padding, in this order. All offsets are in
+bytes from ``IMAGE``. D = 32 H.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Offset
+     - Size in bytes
+     - Content
+   * - magic
+     - 0
+     - 8
+     - Not read by the engine
+   * - trits
+     - ``O_T = 8``
+     - L (4 D² + 3 D F) / 4
+     - Ternary codes, four per byte, lowest bit pair first: 0 is 0, 1 is +1,
+       2 is -1, 3 is invalid
+   * - alpha
+     - ``O_A = O_T + L (4 D² + 3 D F) / 4``
+     - 28 L
+     - ``alpha[L][7]``, uint32 holding unsigned Q18 in bits 17:0
+   * - embedding
+     - ``O_E = O_A + 28 L``
+     - V D
+     - ``E8[V][D]``, int8 in [-127, 127]
+   * - embedding scale
+     - ``O_G = O_E + V D``
+     - 4 V
+     - ``g[V]``, uint32 holding unsigned Q24 in bits 17:0
+   * - norm weights
+     - ``O_N = O_G + 4 V``
+     - 2 D (2 L + 1)
+     - ``norm[2L+1][D]``, int16 Q14
+   * - cos
+     - ``O_C = O_N + 2 D (2 L + 1)``
+     - 64 P_ROPE
+     - ``cos[P_ROPE][16]``, int32 holding signed Q15 in bits 16:0
+   * - sin
+     - ``O_S = O_C + 64 P_ROPE``
+     - 64 P_ROPE
+     - ``sin[P_ROPE][16]``, same representation
+   * - EXP
+     - ``O_X = O_S + 64 P_ROPE``
+     - 4100
+     - ``EXP[1025]``, uint32 holding unsigned 17-bit values
+   * - SIGMOID
+     - ``O_Y = O_X + 4100``
+     - 4100
+     - ``SIGMOID[1025]``, same representation
+
+Within each layer the matrices follow in the order q, k, v, o, gate, up, down.
+Each matrix is stored ``[out][in]`` row major, with shapes D x D for q, k, v
+and o, F x D for gate and up, and D x F for down. The trit offsets inside a
+layer are 0, D², 2 D², 3 D², 4 D², 4 D² + F D and 4 D² + 2 F D, and each layer
+holds 4 D² + 3 D F trits. Layer ``l`` uses ``alpha[l][m]`` for matrix ``m``,
+``norm[2l]`` before attention and ``norm[2l+1]`` before the FFN. The final norm
+is ``norm[2L]``. Every section starts on a 4-byte boundary, and the reference
+shape gives exactly the contract's 283,804-byte layout. Bits of a container
+above the field width are ignored. The engine reads only the trits of rows that
+exist, so the image may end at the last byte of SIGMOID even at the edge of
+mapped memory.
+
+Tables that the contract defines offline are supplied by the image. The test
+images of this project build EXP and SIGMOID from the contract's definitions,
+and cos and sin from ``RNE(32768 cos(p θ_i))`` and ``RNE(32768 sin(p θ_i))``
+with ``θ_i = 10000^(-i/16)``, each evaluated to 40 significant digits. The
+engine does not depend on these choices.
+
+Token, logit and random word formats
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Format
+     - Layout
+   * - ``TOKENS``
+     - uint16 token IDs
+     - Token ``i`` at ``TOKENS + 2 i``. Generation reads tokens 0 to P-1 and
+       writes generated token ``k`` at index ``P + k``. Scoring reads tokens 0
+       to P-1
+   * - ``LOGITS``
+     - int32 signed Q12
+     - One row of V logits per entry. Generation step ``k`` writes the last row
+       of its window at ``LOGITS + 4 k V``. Scoring writes the row that predicts
+       token ``t`` (t from 1 to P-1) at ``LOGITS + 4 (t - 1) V``
+   * - ``RAND``
+     - uint32
+     - Random word for sampled step ``k`` at ``RAND + 4 k``
+   * - ``KV``
+     - records
+     - Layer ``l``, window position ``p`` at ``KV + (l C + p) S`` with
+       ``S = 2 D + 8 H`` rounded up to a multiple of 16. A record holds the K
+       codes (D bytes), the V codes (D bytes), the K maxima and the V maxima
+       (H uint32 each), in that order
+
+Only the token writes use partial strobes. A token at an odd index shares its
+4-byte word with the token before it, and that neighbour is never written.
+
+Jobs
+----
+
+Greedy generation
+~~~~~~~~~~~~~~~~~
+
+Step ``k`` (from 0) of a generation job has ``n = P + k`` tokens in the
+sequence and runs one invocation on the window of the last ``T = min(n, C)``
+tokens, at local positions 0 to T-1. It writes the logits of row T-1, chooses
+the token with the largest logit (the lowest ID among equal logits), writes
+that token at index ``n`` and appends it to the window. The job ends after N
+tokens or after writing EOS (token 2), whichever comes first. ``GENERATED`` is
+the number of tokens written.
+
+Sampled generation
+~~~~~~~~~~~~~~~~~~
+
+Sampled generation follows the contract's section "Selection": top 40 by logit
+descending and ID ascending, weights from ``delta = R(5 (max - logit), 4)`` and
+``j = R(delta, 64)``, EXP[j] or zero past 1024, and the first sorted token
+whose running weight sum is strictly greater than ``floor(u total / 2^32)``,
+with ``u`` the random word of the step.
+
+Scoring
+~~~~~~~
+
+Scoring follows the contract's window rule. With ``end = 0`` and ``N = P - 1``,
+each window is ``new_end = min(N, end + (C if end = 0 else C/2))``,
+``start = max(0, new_end - C)``, input tokens ``start`` to ``new_end - 1``, and
+the rows from ``end - start`` to the last are written. ``SCORED`` counts rows
+written.
+
+K/V cache
+~~~~~~~~~
+
+With ``KV_EN`` set, a generation step whose window only grew by one token
+(``k > 0`` and ``n <= C``) may reuse the K/V records written by earlier steps of
+the same job. The result is bit-identical to recomputing the window, so the
+cache changes only time and traffic. The cache never outlives a job.
+
+Faults
+------
+
+On a fault (BAD_TOKEN, BAD_TRIT, AXI_SLVERR, AXI_DECERR) or an abort, the engine
+stops issuing work, lets every read burst already issued finish, completes
+every write burst already issued, and only then writes the status block and
+raises the interrupt. The next descriptor is then taken as usual and runs
+correctly. The error log keeps the first error until the host clears it.
+
+Reset
+-----
+
+``rst_n`` resets the whole engine in one cycle. While it is low, ``pready`` is
+low, no AXI valid is asserted and ``rready`` and ``bready`` are low. After reset
+every register holds its reset value, so the ring is disabled and empty. An APB
+access in the first cycle after reset completes normally. No result depends on
+scratchpad or table contents from before a job wrote them.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Doorbell written while a job runs
+     - Accepted. The new tail is seen when the job ends
+   * - ``RING_BASE`` or ``RING_SIZE`` written while enabled or busy
+     - Ignored, PSLVERR
+   * - ``ABORT`` while idle
+     - ``ENABLE`` cleared, nothing else
+   * - ``ABORT`` in the same cycle as a job's own end
+     - The job ends with whichever was first detected. The status block shows
+       exactly one code
+   * - ``ENABLE`` cleared and set again while a job runs
+     - The job runs on and the ring continues
+   * - ``IRQ_STATUS`` write-1-to-clear in the cycle a bit is set
+     - The bit stays set
+   * - Reset during traffic
+     - Everything returns to its reset state. Bursts in flight are dropped, so
+       the memory model must be reset as well
+   * - Two errors in one job
+     - The first detected sets the code. Later ones are ignored

@@ -1,0 +1,90 @@
+// Single-port RAM wrapper with one cycle of read latency and no write mask.
+// Arrays up to SMALL_BITS are flops; larger ones are tiled from the ASAP7
+// fakeram macros, 256 bits wide and 64 or 256 words deep.
+module sn_ram_sp #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 64,
+    localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic clk,
+    input logic en,
+    input logic we,
+    input logic [AW-1:0] addr,
+    input logic [WIDTH-1:0] wdata,
+    output logic [WIDTH-1:0] rdata
+);
+
+  localparam int SMALL_BITS = 4096;
+  localparam int MACRO_W = 256;
+
+  if (WIDTH * DEPTH <= SMALL_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
+      end
+    end
+  end else begin : g_macros
+    localparam int MACRO_D = (DEPTH <= 64) ? 64 : 256;
+    localparam int MACRO_AW = $clog2(MACRO_D);
+    localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+    localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
+    localparam int SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [COLS*MACRO_W-1:0] wide_wdata;
+    logic [ROWS-1:0][COLS*MACRO_W-1:0] bank_rdata;
+    logic [SEL_W-1:0] sel;
+    logic [SEL_W-1:0] sel_q;
+    logic [MACRO_AW-1:0] macro_addr;
+
+    assign wide_wdata = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wdata};
+    assign macro_addr = addr[MACRO_AW-1:0];
+
+    if (ROWS > 1) begin : g_sel
+      assign sel = SEL_W'(addr >> MACRO_AW);
+    end else begin : g_nosel
+      assign sel = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        sel_q <= sel;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_ce;
+      assign row_ce = en && (sel == SEL_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (MACRO_D == 64) begin : g_shallow
+          fakeram7_64x256 u_macro (
+              .clk(clk),
+              .ce_in(row_ce),
+              .we_in(we),
+              .addr_in(macro_addr),
+              .wd_in(wide_wdata[col*MACRO_W+:MACRO_W]),
+              .rd_out(bank_rdata[row][col*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_deep
+          fakeram7_256x256 u_macro (
+              .clk(clk),
+              .ce_in(row_ce),
+              .we_in(we),
+              .addr_in(macro_addr),
+              .wd_in(wide_wdata[col*MACRO_W+:MACRO_W]),
+              .rd_out(bank_rdata[row][col*MACRO_W+:MACRO_W])
+          );
+        end
+      end
+    end
+
+    assign rdata = bank_rdata[sel_q][WIDTH-1:0];
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+// Epilogue value stream, eight values of one row per beat
+interface sn_epi_if;
+  import sn_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic [LANES-1:0][ACT_W-1:0] value;
+  logic [POS_W-1:0] row;
+  logic [SLOT_W-1:0] slot;
+  logic [FDIM_W-1:0] col;
+  matrix_e matrix;
+  logic [LAYER_W-1:0] layer;
+  logic [AMAX_W-1:0] amax;
+  logic last;
+
+  modport source(
+      output valid,
+      output value,
+      output row,
+      output slot,
+      output col,
+      output matrix,
+      output layer,
+      output amax,
+      output last,
+      input ready
+  );
+
+  modport sink(
+      input valid,
+      input value,
+      input row,
+      input slot,
+      input col,
+      input matrix,
+      input layer,
+      input amax,
+      input last,
+      output ready
+  );
+endinterface
