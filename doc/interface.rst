@@ -408,7 +408,7 @@ Completion codes
    * - 3
      - BAD_TOKEN
      - A token read from the sequence is not below V
-     - Index of the token in the sequence
+     - Index in the sequence of the first such token read
    * - 4
      - BAD_TRIT
      - A fetched weight byte holds code 3
@@ -529,9 +529,10 @@ Token, logit and random word formats
      - Layout
    * - ``TOKENS``
      - uint16 token IDs
-     - Token ``i`` at ``TOKENS + 2 i``. Generation reads tokens 0 to P-1 and
-       writes generated token ``k`` at index ``P + k``. Scoring reads tokens 0
-       to P-1
+     - Token ``i`` at ``TOKENS + 2 i``. Generation reads the last min(P, C)
+       prompt tokens and writes generated token ``k`` at index ``P + k``.
+       Scoring reads the input tokens of each window as it runs it, so token
+       P-1, which is only a target, is never read
    * - ``LOGITS``
      - int32 signed Q12
      - One row of V logits per entry. Generation step ``k`` writes the last row

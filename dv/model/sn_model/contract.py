@@ -102,11 +102,6 @@ def bitlinear(q, m, weights, alpha):
 
 # RMSNorm
 
-def rms_root(x_row):
-    u = 2 * sum(int(v) * int(v) for v in x_row) + RMS_EPSILON
-    return isqrt(u)
-
-
 def rmsnorm(x, weight):
     x = np.asarray(x, dtype=np.int64)
     # sum of 512 squares below 2^48, exact in int64
@@ -119,7 +114,7 @@ def rmsnorm(x, weight):
 # RoPE
 
 def rope(x, positions, cos_table, sin_table):
-    """Rotate pairs (i, i+16) of every head of x [rows, D] in place of a copy."""
+    """Rotate pairs (i, i+16) of every head of x [rows, D] at the given positions."""
     x = np.asarray(x, dtype=np.int64)
     rows, width = x.shape
     heads = x.reshape(rows, width // HEAD_DIM, HEAD_DIM)
@@ -135,6 +130,12 @@ def rope(x, positions, cos_table, sin_table):
 
 
 # attention
+
+def exp_weights(delta, exp_table):
+    """EXP weight of nonnegative score deltas, zero past the table."""
+    j = R_array(delta, EXP_STEP)
+    return np.where(j <= TABLE_LAST, exp_table[np.minimum(j, TABLE_LAST)], 0)
+
 
 def attention(q, k_codes, k_max, v_codes, v_max, exp_table):
     """Causal attention of every row over rows 0..p.
@@ -156,11 +157,9 @@ def attention(q, k_codes, k_max, v_codes, v_max, exp_table):
     causal = np.tril(np.ones((rows, rows), dtype=bool))[None, :, :]
     top = np.where(causal, score, np.iinfo(np.int64).min).max(axis=2)
     delta = np.where(causal, top[:, :, None] - score, 0)
-    j = R_array(delta, EXP_STEP)
-    inside = causal & (j <= TABLE_LAST)
-    weight = np.where(inside, exp_table[np.minimum(j, TABLE_LAST)], 0)
+    weight = np.where(causal, exp_weights(delta, exp_table), 0)
 
-    # b <= 256 * 2^17, |a| <= 256 * 2^17 * 2^19 = 2^44
+    # b <= 256 * 2^17, |a| <= 256 * 2^17 * 2^19 = 2^44 (2^43 with EXP[0] = 65536)
     b = weight.sum(axis=2)
     a = np.einsum("hpk,khi->phi", weight, v)
     if int(b.min()) <= 0:

@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+# Write one testbench case directory from the reference model
+
+import argparse
+import os
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from sn_model.case import CaseSpec, JobSpec, build_case  # noqa: E402
+from sn_model.image import MATRIX_INDEX, MAXIMUM, REFERENCE, ImageOptions, Shape  # noqa: E402
+from sn_model.jobs import CUT_BUILD, FULL_BUILD  # noqa: E402
+
+
+def parse_shape(text):
+    if text == "ref":
+        return REFERENCE
+    if text == "max":
+        return MAXIMUM
+    values = [int(v) for v in text.split(",")]
+    if len(values) != 6:
+        raise argparse.ArgumentTypeError("shape is ref, max or L,H,F,V,C,P_ROPE")
+    return Shape(*values)
+
+
+def parse_ints(text):
+    return [int(v, 0) for v in text.split(",") if v]
+
+
+def parse_bad_trit(text):
+    layer, matrix, row, column = text.split(",")
+    matrix = MATRIX_INDEX[matrix] if matrix in MATRIX_INDEX else int(matrix)
+    return (int(layer), matrix, int(row), int(column))
+
+
+def parse_pairs(items, key_type=str):
+    pairs = {}
+    for item in items or []:
+        key, value = item.split("=")
+        pairs[key_type(key)] = int(value, 0)
+    return pairs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write one testbench case directory.")
+    parser.add_argument("name")
+    parser.add_argument("--out", help="case directory, build/cases/NAME by default")
+    parser.add_argument("--shape", type=parse_shape, default=REFERENCE)
+    parser.add_argument("--mode", choices=("greedy", "sampled", "score"), default="greedy")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--profile", choices=("normal", "stress"), default="normal")
+    parser.add_argument("--prompt", type=parse_ints, help="token IDs, comma separated")
+    parser.add_argument("--prompt-length", type=int, default=8)
+    parser.add_argument("--gen", type=int, default=4, help="N, tokens to generate")
+    parser.add_argument("--context", type=int, help="C of the descriptor")
+    parser.add_argument("--kv", action="store_true", help="set KV_EN")
+    parser.add_argument("--words", default="xorshift",
+                        help="xorshift, zero, ones, boundary or a comma separated list")
+    parser.add_argument("--jobs", type=int, default=1, help="descriptors with prompt index 0..jobs-1")
+    parser.add_argument("--ring-size", type=int)
+    parser.add_argument("--doorbell", choices=("once", "each", "wrap"), default="once")
+    parser.add_argument("--skew", type=lambda v: int(v, 0), default=0x70)
+    parser.add_argument("--build", choices=("full", "cut"), default="full")
+    parser.add_argument("--bad-trit", type=parse_bad_trit, help="layer,matrix,row,column")
+    parser.add_argument("--bad-token", action="append", help="index=value, repeatable")
+    parser.add_argument("--override", action="append", help="descriptor field=value, repeatable")
+    parser.add_argument("--unused-bits", type=lambda v: int(v, 0), default=0)
+    parser.add_argument("--container-junk", action="store_true")
+    parser.add_argument("--reg-checks", action="store_true")
+    parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
+    args = parser.parse_args()
+
+    words = args.words
+    if words not in ("xorshift", "zero", "ones", "boundary"):
+        words = parse_ints(words)
+
+    jobs = [JobSpec(mode=args.mode, prompt=args.prompt, prompt_length=args.prompt_length,
+                    N=args.gen, C=args.context, kv_en=args.kv, words=words, prompt_index=index,
+                    bad_tokens=parse_pairs(args.bad_token, int), overrides=parse_pairs(args.override))
+            for index in range(args.jobs)]
+    case = CaseSpec(
+        name=args.name, shape=args.shape, jobs=jobs,
+        image=ImageOptions(seed=args.seed, profile=args.profile, bad_trit=args.bad_trit,
+                           container_junk=args.container_junk),
+        capacity=FULL_BUILD if args.build == "full" else CUT_BUILD,
+        ring_size=args.ring_size, doorbell=args.doorbell, skew=args.skew,
+        unused_bits=args.unused_bits, reg_checks=args.reg_checks,
+        trace_steps=tuple(args.trace))
+
+    out = args.out or os.path.join("build", "cases", args.name)
+    start = time.time()
+    placed = build_case(case, out)
+    for job in placed:
+        status = job.result.status
+        print(f"slot {job.slot} {job.spec.mode}: code {status.code} generated {status.generated} "
+              f"scored {status.scored} detail {status.detail:#x}")
+    print(f"{out} written in {time.time() - start:.1f} s")
+
+
+if __name__ == "__main__":
+    main()

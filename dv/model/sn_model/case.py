@@ -1,0 +1,447 @@
+# Test case directories for the SystemVerilog testbench
+
+import math
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .image import ImageOptions, build_image
+from .jobs import (FULL_BUILD, MODE_NAMES, OK, SAMPLED, SCORING, SLOT_BYTES, STATUS_OFFSET,
+                   Descriptor, boundary_word, descriptor_faults, run_job, xorshift_words)
+from .model import load_model
+
+LINE = 16
+PAGE = 4096
+
+# initial fill of buffers the engine writes or must leave alone
+STATUS_FILL = 0xEE
+LOGIT_FILL = 0x5A
+TOKEN_FILL = 0xA5
+KV_FILL = 0xC3
+GUARD_FILL = 0x3C
+
+RING_BASE = 0x1000
+DATA_BASE = 0x10000
+
+# registers
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_RING_BASE = 0x010
+REG_RING_SIZE = 0x014
+REG_RING_TAIL = 0x018
+REG_RING_HEAD = 0x01C
+REG_IRQ_STATUS = 0x020
+REG_IRQ_ENABLE = 0x024
+REG_ERR_CODE = 0x028
+REG_ERR_DETAIL = 0x02C
+REG_ERR_SLOT = 0x030
+ID_VALUE = 0x534E5055
+VERSION_VALUE = 0x00010000
+ERR_VALID = 1 << 31
+IRQ_DONE = 1
+IRQ_ERROR = 2
+
+
+def align(value, step):
+    return -(-value // step) * step
+
+
+@dataclass
+class JobSpec:
+    mode: str = "greedy"
+    prompt: list = None             # token IDs, drawn at random when None
+    prompt_length: int = 8
+    N: int = 4
+    C: int = None                   # the shape's C when None
+    kv_en: bool = False
+    words: object = "xorshift"      # xorshift, zero, ones, boundary or a list
+    prompt_index: int = 0
+    bad_tokens: dict = field(default_factory=dict)   # sequence index -> value
+    overrides: dict = field(default_factory=dict)    # descriptor fields to force
+
+
+@dataclass
+class CaseSpec:
+    name: str
+    shape: object
+    jobs: list
+    image: ImageOptions = field(default_factory=ImageOptions)
+    capacity: object = FULL_BUILD
+    ring_size: int = None           # jobs + 1 when None
+    doorbell: str = "once"          # once, each or wrap
+    skew: int = 0x70                # buffer start past a 4 KiB boundary
+    unused_bits: int = 0            # pattern for descriptor bits the engine ignores
+    reg_checks: bool = False
+    trace_steps: tuple = ()
+
+
+class Memory:
+    """Sparse memory made of 16-byte aligned regions."""
+
+    def __init__(self):
+        self.regions = {}
+
+    def add(self, base, size, fill=0):
+        if base % LINE or size % LINE:
+            raise ValueError("regions are whole 16-byte lines")
+        for other, data in self.regions.items():
+            if base < other + len(data) and other < base + size:
+                raise ValueError("regions overlap")
+        self.regions[base] = bytearray([fill]) * size
+
+    def _locate(self, address, length):
+        for base, data in self.regions.items():
+            if base <= address and address + length <= base + len(data):
+                return data, address - base
+        raise ValueError(f"access at {address:#x} outside every region")
+
+    def write(self, address, payload):
+        data, offset = self._locate(address, len(payload))
+        data[offset:offset + len(payload)] = payload
+
+    def read(self, address, length):
+        data, offset = self._locate(address, length)
+        return bytes(data[offset:offset + length])
+
+    def copy(self):
+        other = Memory()
+        other.regions = {base: bytearray(data) for base, data in self.regions.items()}
+        return other
+
+    def top(self):
+        return max(base + len(data) for base, data in self.regions.items())
+
+    def write_hex(self, path):
+        with open(path, "w") as handle:
+            for base in sorted(self.regions):
+                lines = np.frombuffer(self.regions[base], dtype=np.uint8).reshape(-1, LINE)
+                for index in np.flatnonzero(lines.any(axis=1)):
+                    handle.write(f"{base + LINE * int(index):08X} {lines[index].tobytes().hex().upper()}\n")
+
+
+class Allocator:
+    def __init__(self, memory, start, skew):
+        self.memory = memory
+        self.cursor = start
+        self.skew = skew
+
+    def take(self, size, fill=0):
+        """Buffer of size bytes and a guard line after it. Returns its base."""
+        base = align(self.cursor, PAGE) + self.skew
+        body = align(max(size, 1), LINE)
+        self.memory.add(base, body, fill)
+        self.memory.add(base + body, LINE, GUARD_FILL)
+        self.cursor = base + body + LINE
+        return base
+
+
+@dataclass
+class PlacedJob:
+    spec: JobSpec
+    descriptor: Descriptor
+    slot: int
+    buffers: dict           # allocated base of tokens, logits, kv and rand
+    sizes: dict             # bytes of each buffer the job may use
+    result: object = None
+
+
+def _prompt(spec, shape, seed, index):
+    if spec.prompt is not None:
+        prompt = list(spec.prompt)
+    else:
+        rng = np.random.default_rng(seed * 1000 + index)
+        prompt = [int(t) for t in rng.integers(0, shape.V, spec.prompt_length)]
+    for position, value in spec.bad_tokens.items():
+        prompt[position] = value
+    return prompt
+
+
+def _kv_record(shape):
+    return align(2 * shape.D + 8 * shape.H, LINE)
+
+
+def _place(case, memory, allocator, image_base):
+    placed = []
+    shape = case.shape
+    for index, spec in enumerate(case.jobs):
+        mode = MODE_NAMES[spec.mode]
+        C = spec.C or shape.C
+        prompt = _prompt(spec, shape, case.image.seed, index)
+        P = len(prompt)
+        N = spec.N if mode != SCORING else 0
+        rows = N if mode != SCORING else max(P - 1, 0)
+
+        token_bytes = 2 * (P + N)
+        tokens = allocator.take(token_bytes + LINE, TOKEN_FILL)
+        memory.write(tokens, b"".join(int(t).to_bytes(2, "little") for t in prompt))
+
+        logit_bytes = 4 * shape.V * rows
+        logits = allocator.take(logit_bytes, LOGIT_FILL)
+
+        kv_bytes = shape.L * C * _kv_record(shape) if spec.kv_en else 0
+        kv = allocator.take(kv_bytes, KV_FILL) if kv_bytes else allocator.take(0, GUARD_FILL)
+
+        rand_bytes = 4 * N if mode == SAMPLED else 0
+        rand = allocator.take(rand_bytes, 0) if rand_bytes else allocator.take(0, GUARD_FILL)
+
+        descriptor = Descriptor(mode=mode, kv_en=int(spec.kv_en), L=shape.L, H=shape.H,
+                                F=shape.F, V=shape.V, C=C, P_ROPE=shape.P_ROPE, P=P, N=N,
+                                image=image_base, tokens=tokens, logits=logits, kv=kv,
+                                rand=rand)
+        for name, value in spec.overrides.items():
+            setattr(descriptor, name, value)
+        placed.append(PlacedJob(
+            spec=spec, descriptor=descriptor, slot=index,
+            buffers={"tokens": tokens, "logits": logits, "kv": kv, "rand": rand},
+            sizes={"prompt": P, "tokens": token_bytes, "logits": logit_bytes,
+                   "kv": kv_bytes, "rand": rand_bytes}))
+    return placed
+
+
+def _words(spec, count):
+    if isinstance(spec.words, (list, tuple)):
+        return [int(w) & 0xFFFFFFFF for w in spec.words] + [0] * max(0, count - len(spec.words))
+    if spec.words == "xorshift":
+        return xorshift_words(spec.prompt_index, count)
+    if spec.words == "zero":
+        return [0] * count
+    if spec.words == "ones":
+        return [0xFFFFFFFF] * count
+    raise ValueError(f"unknown word source {spec.words}")
+
+
+def _boundary_source(exp_table):
+    return lambda step, logits: boundary_word(logits, exp_table, step)
+
+
+def _store_words(memory, job, words):
+    count = job.sizes["rand"] // 4
+    if count:
+        memory.write(job.buffers["rand"], b"".join(w.to_bytes(4, "little") for w in words[:count]))
+
+
+def _run(job, memory, image, model, capacity, trace_steps):
+    d = Descriptor.unpack(job.descriptor.pack())
+    sequence = []
+    if not descriptor_faults(d, capacity):
+        if 2 * d.P > job.sizes["tokens"] or d.tokens != job.buffers["tokens"]:
+            raise ValueError("a valid descriptor must read only its own token buffer")
+        if d.mode == SAMPLED and job.sizes["rand"] < 4 * d.N:
+            raise ValueError("a sampled job needs its own random words")
+        raw = memory.read(d.tokens, 2 * d.P)
+        sequence = [int(t) for t in np.frombuffer(raw, dtype="<u2")]
+
+    words = None
+    boundary = d.mode == SAMPLED and job.spec.words == "boundary"
+    if boundary:
+        words = _boundary_source(model.exp)
+    elif d.mode == SAMPLED:
+        words = _words(job.spec, d.N)
+        _store_words(memory, job, words)
+
+    result = run_job(d, image, sequence, words=words, capacity=capacity,
+                     model=model, trace_steps=trace_steps)
+
+    # boundary words exist only once the logits of their step are known
+    if boundary:
+        chosen = [step.word for step in result.steps]
+        _store_words(memory, job, chosen + [0] * (d.N - len(chosen)))
+    return result
+
+
+def _apply(job, final):
+    d = Descriptor.unpack(job.descriptor.pack())
+    result = job.result
+    for row, values in result.logits.items():
+        final.write(d.logits + 4 * d.V * row, np.asarray(values, dtype="<i4").tobytes())
+    for index, token in result.tokens.items():
+        final.write(d.tokens + 2 * index, int(token).to_bytes(2, "little"))
+    final.write(RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
+
+
+def _line_span(start, end):
+    """Line addresses that cover bytes start..end-1."""
+    return list(range(start - start % LINE, align(end, LINE), LINE))
+
+
+def _expect_lines(job):
+    base = job.buffers
+    size = job.sizes
+    result = job.result
+    vocabulary = job.descriptor.V
+    lines = [RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET]
+
+    # logit rows written, then the line after them
+    written = 4 * vocabulary * len(result.logits)
+    lines += _line_span(base["logits"], base["logits"] + written + LINE)
+
+    # prompt and written tokens with their neighbours, then the line after
+    last = max([size["prompt"]] + [index + 1 for index in result.tokens])
+    lines += _line_span(base["tokens"], base["tokens"] + 2 * last + LINE)
+
+    # K/V only up to its end, random words never
+    if size["kv"]:
+        lines.append(base["kv"] + align(size["kv"], LINE))
+    else:
+        lines += _line_span(base["kv"], base["kv"] + 2 * LINE)
+    lines += _line_span(base["rand"], base["rand"] + align(max(size["rand"], 1), LINE) + LINE)
+    return lines
+
+
+def _estimate_cycles(shape, result):
+    """Generous timeout for the testbench, not a performance target."""
+    weight_bytes = shape.L * shape.layer_trits // 4
+    cycles = 20000
+    for step in result.steps:
+        T = step.end - step.start
+        reads = math.ceil(T / 32) * weight_bytes / LINE
+        macs = T * shape.L * shape.layer_trits / 2048
+        attention = 2 * shape.L * T * T * math.ceil(shape.H / 4)
+        head = step.head_rows * shape.V * shape.D / LINE
+        cycles += 4 * (reads + macs + attention + head) + 20000
+    return int(cycles)
+
+
+def _apb_program(case, placed, ring_base, ring_size, cycles):
+    lines = [f"# case {case.name}"]
+
+    def write(address, value, error=False):
+        lines.append(f"{'WE' if error else 'W'} {address:03X} {value:08X}")
+
+    def read(address, value, mask):
+        lines.append(f"R {address:03X} {value:08X} {mask:08X}")
+
+    # identity and ring setup
+    read(REG_ID, ID_VALUE, 0xFFFFFFFF)
+    read(REG_VERSION, VERSION_VALUE, 0xFFFFFFFF)
+    write(REG_RING_BASE, ring_base)
+    write(REG_RING_SIZE, ring_size)
+    read(REG_RING_BASE, ring_base, 0xFFFFFFFF)
+    read(REG_RING_HEAD, 0, 0xFFFF)
+    write(REG_IRQ_ENABLE, IRQ_DONE | IRQ_ERROR)
+    write(REG_CTRL, 1)
+
+    if case.reg_checks:
+        lines.append("# register rules while enabled")
+        write(REG_RING_BASE, ring_base + 0x40, error=True)
+        write(REG_RING_SIZE, ring_size + 1, error=True)
+        write(REG_RING_TAIL, ring_size, error=True)
+        write(REG_STATUS, 0xFFFFFFFF)
+        write(REG_RING_HEAD, 0x5)
+        read(REG_RING_BASE, ring_base, 0xFFFFFFFF)
+        read(REG_RING_SIZE, ring_size, 0xFFFF)
+        read(REG_RING_HEAD, 0, 0xFFFF)
+        read(REG_STATUS, 0, 0x3)
+
+    # doorbells, each batch checked and cleared before the next
+    count = len(placed)
+    if case.doorbell == "wrap":
+        batches = [list(range(count - 1)), [count - 1]]
+    else:
+        batches = [list(range(count))]
+    for batch in batches:
+        if case.doorbell == "each":
+            for index in batch:
+                write(REG_RING_TAIL, (index + 1) % ring_size)
+                lines.append("DELAY 200")
+        else:
+            write(REG_RING_TAIL, (batch[-1] + 1) % ring_size)
+        lines.append(f"WAIT_IRQ {cycles}")
+        lines.append(f"WAIT_IDLE {cycles}")
+
+        codes = [placed[index].result.status.code for index in batch]
+        irq = (IRQ_DONE if OK in codes else 0) | (IRQ_ERROR if any(code != OK for code in codes) else 0)
+        read(REG_IRQ_STATUS, irq, 0x3)
+        write(REG_IRQ_STATUS, 0x3)
+        read(REG_IRQ_STATUS, 0, 0x3)
+
+    read(REG_RING_HEAD, count % ring_size, 0xFFFF)
+    read(REG_STATUS, 0, 0x3)
+
+    failed = [job for job in placed if job.result.status.code != OK]
+    if failed:
+        first = failed[0]
+        read(REG_ERR_CODE, ERR_VALID | first.result.status.code, 0x800001FF)
+        read(REG_ERR_DETAIL, first.result.status.detail, 0xFFFFFFFF)
+        read(REG_ERR_SLOT, first.slot, 0xFFFF)
+        write(REG_ERR_CODE, ERR_VALID)
+    read(REG_ERR_CODE, 0, ERR_VALID)
+    return lines
+
+
+def build_case(case, out_dir):
+    """Write memory.hex, expect.hex, apb.txt, meta.txt and an optional trace."""
+    shape = case.shape
+    count = len(case.jobs)
+    ring_size = case.ring_size or count + 1
+    if case.doorbell not in ("once", "each", "wrap"):
+        raise ValueError(f"unknown doorbell {case.doorbell}")
+    if case.doorbell == "wrap" and (ring_size != count or count < 2):
+        raise ValueError("a wrap case uses a ring of exactly as many slots as jobs")
+    if case.doorbell != "wrap" and ring_size <= count:
+        raise ValueError("the ring needs a free slot beyond the jobs")
+
+    memory = Memory()
+    memory.add(RING_BASE, SLOT_BYTES * ring_size, 0)
+    allocator = Allocator(memory, DATA_BASE, case.skew)
+
+    image = build_image(shape, case.image)
+    image_base = allocator.take(len(image))
+    memory.write(image_base, image)
+    model = load_model(image, shape)
+
+    placed = _place(case, memory, allocator, image_base)
+    for job in placed:
+        slot = RING_BASE + SLOT_BYTES * job.slot
+        memory.write(slot, job.descriptor.pack(case.unused_bits))
+        memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
+        job.result = _run(job, memory, image, model, case.capacity, case.trace_steps)
+
+    final = memory.copy()
+    for job in placed:
+        _apply(job, final)
+
+    os.makedirs(out_dir, exist_ok=True)
+    memory.write_hex(os.path.join(out_dir, "memory.hex"))
+
+    checked = []
+    for job in placed:
+        checked += _expect_lines(job)
+    with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
+        for address in sorted(set(checked)):
+            data = final.read(address, LINE).hex().upper()
+            handle.write(f"{address:08X} {data} {'FF' * LINE}\n")
+
+    cycles = sum(_estimate_cycles(shape, job.result) for job in placed)
+    with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
+        handle.write("\n".join(_apb_program(case, placed, RING_BASE, ring_size, cycles)) + "\n")
+
+    meta = {
+        "name": case.name,
+        "shape": f"L={shape.L} H={shape.H} D={shape.D} F={shape.F} V={shape.V} "
+                 f"C={shape.C} P_ROPE={shape.P_ROPE}",
+        "profile": case.image.profile,
+        "seed": case.image.seed,
+        "jobs": count,
+        "modes": ",".join(job.spec.mode for job in placed),
+        "codes": ",".join(str(job.result.status.code) for job in placed),
+        "steps": ",".join(str(len(job.result.steps)) for job in placed),
+        "image_base": f"{image_base:08X}",
+        "image_bytes": len(image),
+        "memory_top": f"{memory.top():08X}",
+        "cycles_bound": cycles,
+    }
+    with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
+        for key, value in meta.items():
+            handle.write(f"{key}={value}\n")
+
+    if case.trace_steps:
+        with open(os.path.join(out_dir, "trace.txt"), "w") as handle:
+            handle.write("# job invocation layer row name values\n")
+            for job in placed:
+                for invocation, trace in job.result.traces:
+                    trace.write(handle, f"{job.slot} {invocation}")
+    return placed

@@ -1,0 +1,93 @@
+import re
+
+import numpy as np
+
+from sn_model.case import LINE, RING_BASE, CaseSpec, JobSpec, build_case
+from sn_model.image import REFERENCE, ImageOptions, layout
+from sn_model.jobs import OK, SAMPLED, SLOT_BYTES, Descriptor, descriptor_faults, run_job
+
+HEX_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32}$")
+EXPECT_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32} [0-9A-F]{32}$")
+APB_LINE = re.compile(r"^(# .*|WE? [0-9A-F]{3} [0-9A-F]{8}|R [0-9A-F]{3} [0-9A-F]{8} [0-9A-F]{8}"
+                      r"|WAIT_IRQ \d+|WAIT_IDLE \d+|DELAY \d+)$")
+
+
+class LineMemory:
+    def __init__(self, path):
+        self.lines = {}
+        with open(path) as handle:
+            for text in handle:
+                assert HEX_LINE.match(text.strip()), text
+                address, data = text.split()
+                assert int(address, 16) % LINE == 0
+                self.lines[int(address, 16)] = bytearray.fromhex(data)
+
+    def read(self, address, length):
+        out = bytearray()
+        for byte in range(address, address + length):
+            out.append(self.lines.get(byte - byte % LINE, bytes(LINE))[byte % LINE])
+        return bytes(out)
+
+    def write(self, address, payload):
+        for offset, value in enumerate(payload):
+            byte = address + offset
+            line = self.lines.setdefault(byte - byte % LINE, bytearray(LINE))
+            line[byte % LINE] = value
+
+
+def replay(memory, slots):
+    """Run every slot again from memory.hex alone and apply its writes."""
+    for slot in range(slots):
+        d = Descriptor.unpack(memory.read(RING_BASE + SLOT_BYTES * slot, 48))
+        image = tokens = words = None
+        if not descriptor_faults(d):
+            image = memory.read(d.image, layout(d.shape).size)
+            tokens = list(np.frombuffer(memory.read(d.tokens, 2 * d.P), dtype="<u2"))
+            if d.mode == SAMPLED:
+                words = list(np.frombuffer(memory.read(d.rand, 4 * d.N), dtype="<u4"))
+        result = run_job(d, image, tokens, words=words)
+        for row, values in result.logits.items():
+            memory.write(d.logits + 4 * d.V * row, np.asarray(values, dtype="<i4").tobytes())
+        for index, token in result.tokens.items():
+            memory.write(d.tokens + 2 * index, int(token).to_bytes(2, "little"))
+        memory.write(RING_BASE + SLOT_BYTES * slot + 48, result.status.pack())
+
+
+def test_reference_case_files(tmp_path):
+    jobs = [
+        JobSpec(mode="greedy", prompt_length=30, N=5, kv_en=True),
+        JobSpec(mode="sampled", prompt_length=5, N=3, words="boundary", prompt_index=1),
+        JobSpec(mode="score", prompt_length=40, C=16),
+        JobSpec(mode="greedy", overrides={"L": 0}),
+        JobSpec(mode="greedy", prompt_length=9, N=2, bad_tokens={3: 192}),
+    ]
+    case = CaseSpec(name="round_trip", shape=REFERENCE, jobs=jobs, reg_checks=True,
+                    unused_bits=0xFFFFFFFF, image=ImageOptions(seed=5, container_junk=True),
+                    trace_steps=(0,))
+    placed = build_case(case, tmp_path)
+    assert [job.result.status.code for job in placed] == [OK, OK, OK, 2, 3]
+
+    memory = LineMemory(tmp_path / "memory.hex")
+    initial = {address: bytes(data) for address, data in memory.lines.items()}
+    replay(memory, len(jobs))
+
+    untouched = 0
+    with open(tmp_path / "expect.hex") as handle:
+        for text in handle:
+            assert EXPECT_LINE.match(text.strip()), text
+            address, data, mask = text.split()
+            address = int(address, 16)
+            assert mask == "FF" * LINE
+            assert memory.read(address, LINE).hex().upper() == data
+            untouched += initial.get(address) == bytes.fromhex(data)
+    assert untouched > 0
+
+    with open(tmp_path / "apb.txt") as handle:
+        program = handle.read().splitlines()
+    assert all(APB_LINE.match(line) for line in program)
+    assert "R 01C 00000005 0000FFFF" in program
+    assert "R 028 80000002 800001FF" in program
+
+    meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
+    assert meta["codes"] == "1,1,1,2,3"
+    assert (tmp_path / "trace.txt").stat().st_size > 0
