@@ -101,9 +101,10 @@ listed below. Slots are indices into the block buffers, starting at ``slot``.
        heads. Q is read from A buffer slot ``slot`` and the output overwrites it
    * - ``OP_HEAD``
      - head
-     - ``slot``, ``addr``
+     - ``slot``, ``addr``, ``rand_word``
      - Logits of the final-norm codes in code buffer slot ``slot``, written to
-       ``addr``. ``done_data`` returns the chosen token
+       ``addr``. ``done_data`` returns the chosen token, the argmax or, in
+       sampled generation, the top-40 choice for random word ``rand_word``
    * - ``OP_SPILL``, ``OP_FILL``
      - spm
      - ``layer``, ``row``, ``count``

@@ -77,6 +77,9 @@ package sn_pkg;
   localparam int DMA_WORDS_W = 18;  // read request length in 4-byte words
   localparam int DMA_BEATS_W = 16;  // write request length in beats
 
+  // Register stages of sn_rnd_div127 between num and quo
+  localparam int DIV127_LATENCY = 3;
+
   // Completion codes
   typedef enum logic [7:0] {
     CODE_NONE = 8'd0,
@@ -160,6 +163,7 @@ package sn_pkg;
     creg_e codes;
     logic [TOKEN_W-1:0] token;
     logic [ADDR_W-1:0] addr;
+    logic [31:0] rand_word;
   } op_t;
 
   // Job shape and section addresses, static while a job runs
