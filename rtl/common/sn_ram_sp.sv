@@ -43,7 +43,7 @@ module sn_ram_sp #(
     logic [MACRO_AW-1:0] macro_addr;
 
     assign wide_wdata = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wdata};
-    assign macro_addr = addr[MACRO_AW-1:0];
+    assign macro_addr = MACRO_AW'(addr);
 
     if (ROWS > 1) begin : g_sel
       assign sel = SEL_W'(addr >> MACRO_AW);
