@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Vectors for the sn_head testbench, computed from the contract's integer rules."""
+
+import random
+import sys
+from pathlib import Path
+
+ACT_MIN = -(1 << 19)
+ACT_MAX = (1 << 19) - 1
+G_MAX = (1 << 18) - 1
+M_MAX = 1 << 19
+
+
+def R(n, d):
+    q, r = divmod(abs(n), d)
+    if 2 * r > d or (2 * r == d and q % 2 == 1):
+        q += 1
+    return -q if n < 0 else q
+
+
+def S(n):
+    return min(max(n, ACT_MIN), ACT_MAX)
+
+
+def embed(e, g):
+    return [S(R(v * g, 4096)) for v in e]
+
+
+def logit(q, m, e, g):
+    a = sum(x * y for x, y in zip(q, e))
+    assert abs(a) <= 512 * 127 * 127
+    b = R(a * m, 127)
+    value = R(b * g, 1 << 24)
+    assert -(1 << 31) <= value < (1 << 31)
+    return value
+
+
+class Case:
+    def __init__(self, out, build, name, rng, heads, vocab, emb_base, logit_base):
+        self.out = out
+        self.build = build
+        self.name = name
+        self.rng = rng
+        self.heads = heads
+        self.d = 32 * heads
+        self.vocab = vocab
+        self.emb_base = emb_base
+        self.scale_base = emb_base + vocab * self.d
+        self.logit_base = logit_base
+        self.e8 = [[rng.randint(-127, 127) for _ in range(self.d)] for _ in range(vocab)]
+        self.g = [rng.randint(0, G_MAX) for _ in range(vocab)]
+
+    def write_image(self):
+        words = []
+        raw = bytearray()
+        for row in self.e8:
+            raw += bytes(v & 0xFF for v in row)
+        raw += b"".join(g.to_bytes(4, "little") for g in self.g)
+        assert self.emb_base % 4 == 0
+        for i in range(0, len(raw), 4):
+            words.append(int.from_bytes(raw[i:i + 4], "little"))
+        lines = [f"@{self.emb_base // 4:x}"] + [f"{w:08x}" for w in words]
+        # Stale values under the logits so that a missing write shows
+        lines.append(f"@{self.logit_base // 4:x}")
+        lines += ["deadbeef"] * self.vocab
+        path = self.build / f"head_mem_{self.name}.hex"
+        path.write_text("\n".join(lines) + "\n")
+        self.out.append(f"J {self.heads} {self.vocab} {self.emb_base:x} {self.scale_base:x}")
+        self.out.append(f"L {path.name}")
+
+    def embed(self, row, token):
+        x = embed(self.e8[token], self.g[token])
+        for k in range(0, self.d, 8):
+            self.out.append(f"X {row} {k // 8} " + " ".join(str(v) for v in x[k:k + 8]))
+        self.out.append(f"E {row} {token}")
+
+    def head(self, slot, q, m):
+        for s in range(self.d // 32):
+            self.out.append(f"S {slot} {s} {m} " + " ".join(str(v) for v in q[32 * s:32 * s + 32]))
+        logits = [logit(q, m, self.e8[v], self.g[v]) for v in range(self.vocab)]
+        best = max(range(self.vocab), key=lambda v: (logits[v], -v))
+        self.out.extend(f"G {v}" for v in logits)
+        self.out.append(f"A {best}")
+        self.out.append(f"H {slot} {self.logit_base:x}")
+        return logits, best
+
+
+def random_codes(rng, d):
+    return [rng.randint(-127, 127) for _ in range(d)]
+
+
+def main():
+    build = Path(sys.argv[1] if len(sys.argv) > 1 else ".")
+    build.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(4242)
+    out = []
+
+    # D = 128, V = 192, with a tie at the top
+    case = Case(out, build, "small", rng, heads=4, vocab=192, emb_base=0x1004,
+                logit_base=0x40000)
+    q = random_codes(rng, case.d)
+    m = rng.randint(1, M_MAX)
+    logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
+    top = max(range(case.vocab), key=lambda v: (logits[v], -v))
+    twin = case.vocab - 1 if top < case.vocab - 1 else 0
+    case.e8[twin] = list(case.e8[top])
+    case.g[twin] = case.g[top]
+    case.e8[5] = [127, -127] * (case.d // 2)
+    case.g[5] = G_MAX
+    case.write_image()
+    out.append("P 100 30")
+    case.embed(3, 0)
+    case.embed(0, 5)
+    out.append("P 45 60")
+    case.embed(255, 191)
+    logits, best = case.head(7, q, m)
+    assert best == min(top, twin) and logits[top] == logits[twin]
+
+    # Flushes part way through, then the same operations again
+    out.append(f"F 8 0 7 {case.logit_base:x} 400")
+    out.append("F 3 9 0 0 40")
+    out.append(f"L head_mem_{case.name}.hex")
+    case.head(7, q, m)
+    case.embed(9, 0)
+
+    # D = 32, V = 64, rows of two beats
+    case = Case(out, build, "narrow", rng, heads=1, vocab=64, emb_base=0x2008,
+                logit_base=0x40000)
+    case.write_image()
+    out.append("P 70 150")
+    case.embed(17, 63)
+    case.head(0, random_codes(rng, case.d), rng.randint(1, 3000))
+    out.append("P 100 150")
+    case.head(1, random_codes(rng, case.d), 1)
+
+    # D = 512, V = 192, the head dot at 512 * 127^2 and the largest m and g
+    case = Case(out, build, "peak", rng, heads=16, vocab=192, emb_base=0x100c,
+                logit_base=0x40000)
+    case.e8[7] = [127] * case.d
+    case.g[7] = G_MAX
+    case.e8[100] = [-127] * case.d
+    case.g[100] = G_MAX
+    case.write_image()
+    out.append("P 100 150")
+    case.embed(1, 7)
+    case.embed(2, 100)
+    logits, best = case.head(63, [127] * case.d, M_MAX)
+    assert best == 7 and logits[7] == R(R(512 * 127 * 127 * M_MAX, 127) * G_MAX, 1 << 24)
+    out.append("P 60 150")
+    case.head(62, random_codes(rng, case.d), rng.randint(1, M_MAX))
+
+    # D = 512, V = 8192, full rate at 150 cycles of latency
+    case = Case(out, build, "large", rng, heads=16, vocab=8192, emb_base=0x10004,
+                logit_base=0x500000)
+    case.write_image()
+    out.append("P 100 150")
+    case.embed(200, 8191)
+    case.head(20, random_codes(rng, case.d), rng.randint(1, M_MAX))
+
+    (build / "head_vectors.txt").write_text("\n".join(out) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,241 @@
+// Unit testbench for sn_head, driven by the vectors from gen.py
+module tb_head;
+  import sn_pkg::*;
+
+  localparam int TIMEOUT = 2000000;
+
+  logic clk;
+  logic rst_n;
+  int   ready_pct;
+  int   latency;
+  int   ops_run;
+  int   logit_checks;
+  logic lenient;
+
+  sn_job_if job ();
+  sn_op_if op ();
+  sn_tbl_if tbl ();
+  sn_dma_rd_if dma_rd ();
+  sn_dma_wr_if dma_wr ();
+  sn_vec_wr_if vec_wr ();
+  sn_code_rd_if code_rd ();
+
+  sn_head dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job.unit),
+      .op(op.unit),
+      .tbl(tbl.owner),
+      .dma_rd(dma_rd.client),
+      .dma_wr(dma_wr.client),
+      .vec_wr(vec_wr.client),
+      .code_rd(code_rd.client)
+  );
+
+  head_mem_model u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .latency(latency),
+      .ready_pct(ready_pct),
+      .rd(dma_rd.dma),
+      .wr(dma_wr.dma)
+  );
+
+  head_spm_model u_spm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .lenient(lenient),
+      .ready_pct(ready_pct),
+      .code_rd(code_rd.spm),
+      .vec_wr(vec_wr.spm)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic run_op(input op_t req, output logic [31:0] result);
+    int cycles;
+    @(negedge clk);
+    op.valid = 1'b1;
+    op.op = req;
+    do @(posedge clk); while (!op.ready);
+    @(negedge clk);
+    op.valid = 1'b0;
+    cycles   = 0;
+    while (!op.done) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > TIMEOUT) $fatal(1, "operation timed out");
+    end
+    result = op.done_data;
+    repeat (4) @(posedge clk);
+    ops_run++;
+    $display("op %0d kind %0d done in %0d cycles", ops_run, req.kind, cycles);
+  endtask
+
+  // Start an operation, flush it part way through and check that the unit
+  // is idle again
+  task automatic flush_op(input op_t req, input int cycles);
+    lenient = 1'b1;
+    @(negedge clk);
+    op.valid = 1'b1;
+    op.op = req;
+    do @(posedge clk); while (!op.ready);
+    @(negedge clk);
+    op.valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    if (op.ready) $fatal(1, "operation ended before the flush");
+    job.flush = 1'b1;
+    @(negedge clk);
+    job.flush = 1'b0;
+    @(negedge clk);
+    if (!op.ready) $fatal(1, "unit not idle after flush");
+    lenient = 1'b0;
+    $display("flush after %0d cycles", cycles);
+  endtask
+
+  initial begin
+    string path;
+    string cmd;
+    string name;
+    int fd;
+    int a;
+    int b;
+    int c;
+    int d;
+    int want_id;
+    int cycles;
+    int logit_base;
+    int expected[$];
+    logic [31:0] result;
+    op_t req;
+    job_t shape;
+
+    if (!$value$plusargs("vectors=%s", path)) path = ".";
+    fd = $fopen({path, "/head_vectors.txt"}, "r");
+    if (fd == 0) $fatal(1, "no vector file in %s", path);
+
+    $urandom(11);
+    ready_pct = 100;
+    latency = 20;
+    ops_run = 0;
+    logit_checks = 0;
+    lenient = 1'b0;
+    want_id = 0;
+    shape = '0;
+    job.job = shape;
+    job.flush = 1'b0;
+    op.valid = 1'b0;
+    op.op = '0;
+    tbl.valid = 1'b0;
+    tbl.id = TBL_EXP;
+    tbl.index = '0;
+    tbl.data = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    while ($fscanf(
+        fd, "%s", cmd
+    ) == 1) begin
+      case (cmd)
+        "J": begin
+          void'($fscanf(fd, "%d %d %h %h", a, b, c, d));
+          shape.heads = (HEAD_W + 1)'(a);
+          shape.d = DIM_W'(32 * a);
+          shape.v = VOCAB_W'(b);
+          shape.emb_base = ADDR_W'(c);
+          shape.scale_base = ADDR_W'(d);
+          job.job = shape;
+        end
+        "P": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          ready_pct = a;
+          latency   = b;
+        end
+        "L": begin
+          void'($fscanf(fd, "%s", name));
+          u_mem.load({path, "/", name});
+        end
+        "S": begin
+          logic [TILE_COLS*CODE_W-1:0] code;
+          void'($fscanf(fd, "%d %d %d", a, b, c));
+          for (int i = 0; i < TILE_COLS; i++) begin
+            void'($fscanf(fd, "%d", d));
+            code[i*CODE_W+:CODE_W] = CODE_W'(d);
+          end
+          u_spm.set_slice(a, b, c, code);
+        end
+        "X": begin
+          logic [LANES*ACT_W-1:0] word;
+          void'($fscanf(fd, "%d %d", a, b));
+          for (int lane = 0; lane < LANES; lane++) begin
+            void'($fscanf(fd, "%d", d));
+            word[lane*ACT_W+:ACT_W] = ACT_W'(d);
+          end
+          u_spm.expect_x(a, b, word);
+        end
+        "G": begin
+          void'($fscanf(fd, "%d", a));
+          expected.push_back(a);
+        end
+        "A": begin
+          void'($fscanf(fd, "%d", want_id));
+        end
+        "E": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          req = '0;
+          req.kind = OP_EMBED;
+          req.row = POS_W'(a);
+          req.token = TOKEN_W'(b);
+          run_op(req, result);
+          if (u_spm.x_expected.size() != 0) $fatal(1, "X writes missing after done");
+        end
+        "H": begin
+          void'($fscanf(fd, "%d %h", a, logit_base));
+          req = '0;
+          req.kind = OP_HEAD;
+          req.slot = SLOT_W'(a);
+          req.addr = ADDR_W'(logit_base);
+          run_op(req, result);
+          if (expected.size() != int'(shape.v))
+            $fatal(1, "vector file has %0d logits", expected.size());
+          for (int v = 0; v < expected.size(); v++) begin
+            logic [31:0] got;
+            got = u_mem.peek(logit_base + 4 * v);
+            if (got != 32'(expected[v])) begin
+              $fatal(1, "logit %0d: got %0d, want %0d", v, $signed(got), expected[v]);
+            end
+            logit_checks++;
+          end
+          if (result != 32'(want_id)) $fatal(1, "argmax %0d, want %0d", result, want_id);
+          $display("  %0d logits match, argmax %0d", expected.size(), result);
+          expected.delete();
+        end
+        "F": begin
+          void'($fscanf(fd, "%d %d %d %h %d", a, b, c, d, cycles));
+          req = '0;
+          req.kind = op_kind_e'(a);
+          req.row = POS_W'(b);
+          req.token = TOKEN_W'(b);
+          req.slot = SLOT_W'(c);
+          req.addr = ADDR_W'(d);
+          flush_op(req, cycles);
+        end
+        default: $fatal(1, "bad vector command %s", cmd);
+      endcase
+    end
+
+    if (ops_run == 0 || (u_spm.checks == 0 && logit_checks == 0)) $fatal(1, "nothing was checked");
+    $display("%0d operations, %0d X words and %0d logits checked", ops_run, u_spm.checks,
+             logit_checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

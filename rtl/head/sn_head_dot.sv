@@ -1,0 +1,268 @@
+// Tied head datapath: sixteen int8 products per beat summed into the row
+// dot a, then b = R(a m, 127) and logit = R(b g, 2^24). The whole pipeline
+// advances together on adv, so a full logit queue simply freezes it.
+module sn_head_dot
+  import sn_pkg::*;
+#(
+    localparam int SLICE_AW = $clog2(H_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic adv,
+
+    // Final-norm codes, one 32-code slice per write
+    input logic q_write,
+    input logic [SLICE_AW-1:0] q_slice,
+    input logic [TILE_COLS-1:0][CODE_W-1:0] q_codes,
+    input logic [AMAX_W-1:0] m,
+    input logic [HEAD_W:0] heads,
+
+    // E8 beats of consecutive vocabulary rows
+    input logic in_take,
+    input logic [HEAD_MACS-1:0][CODE_W-1:0] in_e8,
+    input logic [GSCALE_W-1:0] in_g,
+    output logic in_row_last,
+
+    output logic out_valid,
+    output logic [LOGIT_W-1:0] out_logit
+);
+
+  localparam int SLICES = H_MAX;
+  localparam int HALF_W = HEAD_MACS * CODE_W;
+  localparam int PROD_W = 2 * CODE_W;
+  localparam int QUAD_W = PROD_W + 2;
+  localparam int BEAT_SUM_W = PROD_W + 4;
+  localparam int M_LOW_W = AMAX_W / 2;
+  localparam int AM_PART_W = HEAD_DOT_W + M_LOW_W + 1;
+  localparam int AM_W = DIV_NUM_W;
+  localparam int B_W = AM_W - 6;
+  localparam int G_LOW_W = GSCALE_W / 2;
+  localparam int BG_PART_W = B_W + G_LOW_W + 1;
+  localparam int HEAD_SHIFT = 24;
+  localparam int BG_W = LOGIT_W + HEAD_SHIFT - 1;
+  localparam int DIV_STAGES = DIV127_LATENCY;
+
+  // Code store, even and odd halves of each slice
+  logic [SLICE_W:0] beat_index;
+  logic [SLICE_W:0] beats_per_row;
+  logic [1:0][HALF_W-1:0] q_rdata;
+
+  assign beats_per_row = (SLICE_W + 1)'({heads, 1'b0});
+  assign in_row_last   = (beat_index == beats_per_row - 1'b1);
+
+  for (genvar half = 0; half < 2; half++) begin : g_codes
+    sn_ram_tp #(
+        .WIDTH(HALF_W),
+        .DEPTH(SLICES)
+    ) u_codes (
+        .clk(clk),
+        .re(in_take),
+        .raddr($clog2(SLICES)'(beat_index >> 1)),
+        .rdata(q_rdata[half]),
+        .we(q_write),
+        .waddr(q_slice),
+        .wdata(q_codes[HEAD_MACS*half+:HEAD_MACS])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      beat_index <= '0;
+    end else if (in_take) begin
+      beat_index <= in_row_last ? '0 : beat_index + 1'b1;
+    end
+  end
+
+  // Stage flags
+  localparam int MAC_STAGES = 4;
+  logic [MAC_STAGES-1:0] mac_valid;
+  logic [MAC_STAGES-1:0] mac_first;
+  logic [MAC_STAGES-1:0] mac_last;
+  logic [MAC_STAGES-1:0][GSCALE_W-1:0] mac_g;
+  logic s1_odd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      mac_valid <= '0;
+    end else if (adv) begin
+      mac_valid <= {mac_valid[MAC_STAGES-2:0], in_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      mac_first <= {mac_first[MAC_STAGES-2:0], (beat_index == '0)};
+      mac_last <= {mac_last[MAC_STAGES-2:0], in_row_last};
+      mac_g <= {mac_g[MAC_STAGES-2:0], in_g};
+    end
+  end
+
+  // Stage 1: operands
+  logic [HEAD_MACS-1:0][CODE_W-1:0] e8_s1;
+  logic [HEAD_MACS-1:0][CODE_W-1:0] q_s1;
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      e8_s1  <= in_e8;
+      s1_odd <= beat_index[0];
+    end
+  end
+
+  assign q_s1 = s1_odd ? q_rdata[1] : q_rdata[0];
+
+  // Stage 2: products
+  logic [HEAD_MACS-1:0][PROD_W-1:0] prod_s2;
+
+  function automatic logic [PROD_W-1:0] mul8(input logic signed [CODE_W-1:0] a,
+                                             input logic signed [CODE_W-1:0] b);
+    logic signed [PROD_W-1:0] product;
+    product = a * b;
+    return product;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      for (int lane = 0; lane < HEAD_MACS; lane++) begin
+        prod_s2[lane] <= mul8(e8_s1[lane], q_s1[lane]);
+      end
+    end
+  end
+
+  // Stage 3 and 4: adder tree, two levels each
+  logic [HEAD_MACS/4-1:0][QUAD_W-1:0] quad_s3;
+  logic [BEAT_SUM_W-1:0] beat_s4;
+
+  function automatic logic [QUAD_W-1:0] add4(
+      input logic signed [PROD_W-1:0] a, input logic signed [PROD_W-1:0] b,
+      input logic signed [PROD_W-1:0] c, input logic signed [PROD_W-1:0] d);
+    logic signed [QUAD_W-1:0] sum;
+    sum = QUAD_W'(a) + QUAD_W'(b) + QUAD_W'(c) + QUAD_W'(d);
+    return sum;
+  endfunction
+
+  function automatic logic [BEAT_SUM_W-1:0] add4q(
+      input logic signed [QUAD_W-1:0] a, input logic signed [QUAD_W-1:0] b,
+      input logic signed [QUAD_W-1:0] c, input logic signed [QUAD_W-1:0] d);
+    logic signed [BEAT_SUM_W-1:0] sum;
+    sum = BEAT_SUM_W'(a) + BEAT_SUM_W'(b) + BEAT_SUM_W'(c) + BEAT_SUM_W'(d);
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      for (int i = 0; i < HEAD_MACS / 4; i++) begin
+        quad_s3[i] <= add4(prod_s2[4*i], prod_s2[4*i+1], prod_s2[4*i+2], prod_s2[4*i+3]);
+      end
+      beat_s4 <= add4q(quad_s3[0], quad_s3[1], quad_s3[2], quad_s3[3]);
+    end
+  end
+
+  // Row accumulator
+  logic signed [HEAD_DOT_W-1:0] acc;
+  logic signed [HEAD_DOT_W-1:0] acc_next;
+  logic a_valid;
+  logic signed [HEAD_DOT_W-1:0] a_row;
+  logic [GSCALE_W-1:0] a_g;
+
+  assign acc_next = (mac_first[MAC_STAGES-1] ? '0 : acc) + HEAD_DOT_W'($signed(beat_s4));
+
+  always_ff @(posedge clk) begin
+    if (adv && mac_valid[MAC_STAGES-1]) begin
+      acc <= acc_next;
+    end
+    if (adv) begin
+      a_row <= acc_next;
+      a_g   <= mac_g[MAC_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      a_valid <= 1'b0;
+    end else if (adv) begin
+      a_valid <= mac_valid[MAC_STAGES-1] && mac_last[MAC_STAGES-1];
+    end
+  end
+
+  // Row post-processing flags, P1 to P8
+  localparam int POST_STAGES = 5 + DIV_STAGES;
+  logic [POST_STAGES-1:0] post_valid;
+  logic [POST_STAGES-1:0][GSCALE_W-1:0] post_g;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      post_valid <= '0;
+    end else if (adv) begin
+      post_valid <= {post_valid[POST_STAGES-2:0], a_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      post_g <= {post_g[POST_STAGES-2:0], a_g};
+    end
+  end
+
+  // P1 and P2: a m as two narrow products
+  logic signed [AM_PART_W-1:0] am_high;
+  logic signed [AM_PART_W-1:0] am_low;
+  logic signed [AM_W-1:0] am;
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      am_high <= a_row * $signed({1'b0, m[AMAX_W-1:M_LOW_W]});
+      am_low <= a_row * $signed({1'b0, m[M_LOW_W-1:0]});
+      am <= (AM_W'(am_high) <<< M_LOW_W) + AM_W'(am_low);
+    end
+  end
+
+  // P3 to P5: b = R(a m, 127)
+  logic signed [B_W-1:0] b_row;
+
+  sn_rnd_div127 #(
+      .IN_W (AM_W),
+      .OUT_W(B_W)
+  ) u_div127 (
+      .clk(clk),
+      .en (adv),
+      .num(am),
+      .quo(b_row)
+  );
+
+  // P6 and P7: b g as two narrow products, |b g| < 2^53
+  logic [GSCALE_W-1:0] g_row;
+  logic signed [BG_PART_W-1:0] bg_high;
+  logic signed [BG_PART_W-1:0] bg_low;
+  logic signed [BG_W-1:0] bg;
+
+  assign g_row = post_g[2+DIV_STAGES-1];
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      bg_high <= b_row * $signed({1'b0, g_row[GSCALE_W-1:G_LOW_W]});
+      bg_low <= b_row * $signed({1'b0, g_row[G_LOW_W-1:0]});
+      bg <= (BG_W'(bg_high) <<< G_LOW_W) + BG_W'(bg_low);
+    end
+  end
+
+  // P8: logit = R(b g, 2^24), int32 without saturation
+  logic signed [LOGIT_W-1:0] logit;
+
+  sn_rnd_pow2 #(
+      .IN_W (BG_W),
+      .SHIFT(HEAD_SHIFT)
+  ) u_pow2 (
+      .num(bg),
+      .quo(logit)
+  );
+
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      out_logit <= logit;
+    end
+  end
+
+  assign out_valid = post_valid[POST_STAGES-1];
+
+endmodule
