@@ -109,8 +109,9 @@ Register map
 ------------
 
 Registers are 32 bits wide at 4-byte aligned addresses. Reads of unmapped
-addresses return zero with PSLVERR. Writes to read-only registers are ignored
-without error.
+addresses return zero with PSLVERR. Writes to read-only registers and to
+unmapped addresses are ignored without error. A completion with code OK whose
+status write failed sets both ``DONE`` and ``ERROR``.
 
 .. list-table::
    :header-rows: 1

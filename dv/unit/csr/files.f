@@ -1,0 +1,12 @@
+rtl/pkg/sn_pkg.sv
+rtl/if/sn_ring_if.sv
+rtl/if/sn_perf_if.sv
+rtl/common/sn_fifo.sv
+rtl/common/sn_fifo_chk.sv
+rtl/common/sn_ram_sp.sv
+rtl/common/sn_ram_tp.sv
+rtl/macro_models/fakeram7_256x256.sv
+rtl/macro_models/fakeram7_64x256.sv
+rtl/csr/sn_csr.sv
+rtl/csr/sn_csr_chk.sv
+dv/unit/csr/tb_csr.sv

@@ -1,0 +1,77 @@
+/* Sarria-NPU register map, fields and completion codes */
+#ifndef SN_REGS_H
+#define SN_REGS_H
+
+/* Register offsets from the APB base */
+#define SN_REG_ID             0x000u
+#define SN_REG_VERSION        0x004u
+#define SN_REG_CTRL           0x008u
+#define SN_REG_STATUS         0x00Cu
+#define SN_REG_RING_BASE      0x010u
+#define SN_REG_RING_SIZE      0x014u
+#define SN_REG_RING_TAIL      0x018u
+#define SN_REG_RING_HEAD      0x01Cu
+#define SN_REG_IRQ_STATUS     0x020u
+#define SN_REG_IRQ_ENABLE     0x024u
+#define SN_REG_ERR_CODE       0x028u
+#define SN_REG_ERR_DETAIL     0x02Cu
+#define SN_REG_ERR_SLOT       0x030u
+#define SN_REG_CNT_CYCLES_LO     0x040u
+#define SN_REG_CNT_CYCLES_HI     0x044u
+#define SN_REG_CNT_BITLINEAR_LO  0x048u
+#define SN_REG_CNT_BITLINEAR_HI  0x04Cu
+#define SN_REG_CNT_BUSY_LO       0x050u
+#define SN_REG_CNT_BUSY_HI       0x054u
+#define SN_REG_CNT_RD_BYTES_LO   0x058u
+#define SN_REG_CNT_RD_BYTES_HI   0x05Cu
+#define SN_REG_CNT_WR_BYTES_LO   0x060u
+#define SN_REG_CNT_WR_BYTES_HI   0x064u
+
+/* Reset values */
+#define SN_ID_VALUE           0x534E5055u
+#define SN_VERSION_VALUE      0x00010000u
+#define SN_VERSION_MAJOR(v)   (((v) >> 16) & 0xFFFFu)
+#define SN_VERSION_MINOR(v)   ((v) & 0xFFFFu)
+
+/* CTRL */
+#define SN_CTRL_ENABLE        (1u << 0)
+#define SN_CTRL_ABORT         (1u << 1)
+#define SN_CTRL_CNT_CLEAR     (1u << 2)
+
+/* STATUS */
+#define SN_STATUS_BUSY        (1u << 0)
+#define SN_STATUS_PENDING     (1u << 1)
+
+/* Ring registers */
+#define SN_RING_BASE_MASK     0xFFFFFFC0u
+#define SN_RING_SIZE_MASK     0x0000FFFFu
+#define SN_RING_TAIL_MASK     0x0000FFFFu
+#define SN_RING_HEAD_MASK     0x0000FFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE, write 1 to clear in IRQ_STATUS */
+#define SN_IRQ_DONE           (1u << 0)
+#define SN_IRQ_ERROR          (1u << 1)
+
+/* ERR_CODE, write SN_ERR_VALID to clear the log */
+#define SN_ERR_CODE_MASK      0x000000FFu
+#define SN_ERR_RING_ERR       (1u << 8)
+#define SN_ERR_VALID          (1u << 31)
+#define SN_ERR_SLOT_MASK      0x0000FFFFu
+
+/* Counters are 48 bits, the high word holds bits 47:32 */
+#define SN_CNT_HI_MASK        0x0000FFFFu
+
+/* Job ring slots */
+#define SN_SLOT_BYTES         64u
+#define SN_SLOT_STATUS_OFFSET 48u
+
+/* Completion codes */
+#define SN_CODE_OK             1u
+#define SN_CODE_BAD_DESCRIPTOR 2u
+#define SN_CODE_BAD_TOKEN      3u
+#define SN_CODE_BAD_TRIT       4u
+#define SN_CODE_AXI_SLVERR     5u
+#define SN_CODE_AXI_DECERR     6u
+#define SN_CODE_ABORTED        7u
+
+#endif /* SN_REGS_H */

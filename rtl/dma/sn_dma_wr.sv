@@ -1,0 +1,413 @@
+// Write side of the DMA. One client request is served at a time, and its beats
+// are collected into a 32-beat ring buffer in bursts of at most 16 beats that
+// stay inside a 4 KiB page. A burst goes to the AW queue once all of its beats
+// are in the buffer, and its W beats are read out only after its AW handshake,
+// so W never waits on a client. A flush drops the request, the queued bursts
+// and their data, and drains every burst whose address has been presented.
+module sn_dma_wr
+  import sn_pkg::*;
+#(
+    parameter  int CLIENTS  = 3,
+    localparam int CLIENT_W = $clog2(CLIENTS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Client requests and data
+    input logic [CLIENTS-1:0] req_valid,
+    output logic [CLIENTS-1:0] req_ready,
+    input logic [CLIENTS-1:0][ADDR_W-1:0] req_addr,
+    input logic [CLIENTS-1:0][DMA_BEATS_W-1:0] req_beats,
+    input logic [CLIENTS-1:0] data_valid,
+    output logic [CLIENTS-1:0] data_ready,
+    input logic [CLIENTS-1:0][BEAT_W-1:0] data,
+    input logic [CLIENTS-1:0][BEAT_BYTES-1:0] strb,
+
+    // AXI write address
+    output logic aw_valid,
+    input logic aw_ready,
+    output logic [ADDR_W-1:0] aw_addr,
+    output logic [7:0] aw_len,
+
+    // AXI write data
+    output logic w_valid,
+    input logic w_ready,
+    output logic [BEAT_W-1:0] w_data,
+    output logic [BEAT_BYTES-1:0] w_strb,
+    output logic w_last,
+
+    // AXI write response, always ready
+    input logic b_valid,
+    input logic [1:0] b_resp,
+
+    // Response errors
+    output logic err,
+    output code_e err_code,
+    output logic [ADDR_W-1:0] err_addr,
+
+    output logic wr_beat,
+    output logic idle
+);
+
+  localparam int BEAT_ADDR_W = ADDR_W - 4;
+  localparam int LEN_W = 5;
+  localparam int BURST_MAX = 16;
+  localparam int BUFFER_DEPTH = 32;
+  localparam int BUFFER_AW = $clog2(BUFFER_DEPTH);
+  localparam int PTR_W = BUFFER_AW + 1;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int OUTSTANDING_MAX = 16;
+  localparam int WOUT_DEPTH = 4;
+  localparam int WOUT_CW = $clog2(WOUT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [3:0] len;
+  } burst_t;
+
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic [BEAT_BYTES-1:0] strb;
+    logic last;
+  } wbeat_t;
+
+  logic draining;
+
+  // Collector state
+  logic req_active;
+  logic [CLIENT_W-1:0] req_client;
+  logic [BEAT_ADDR_W-1:0] cur_addr;
+  logic [DMA_BEATS_W-1:0] cur_rem;
+  logic [LEN_W-1:0] cur_count;
+  logic [LEN_W-1:0] cur_cap;
+  logic [LEN_W-1:0] cur_len;
+  logic collect_open;
+  logic beat_take;
+  logic burst_done;
+  logic [CLIENTS-1:0] req_grant;
+  logic req_accept;
+  logic [CLIENT_W-1:0] accept_index;
+
+  // Buffer pointers, one wrap bit above the index
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] commit_ptr;
+  logic buffer_space;
+
+  // Queues
+  logic queue_ready;
+  logic queue_valid;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  burst_t queue_head;
+  logic aw_load;
+
+  logic aw_valid_q;
+  burst_t aw_q;
+
+  logic resp_ready;
+  logic resp_valid;
+  logic [BEAT_ADDR_W-1:0] resp_addr;
+  logic [$clog2(OUTSTANDING_MAX+1)-1:0] resp_count;
+
+  logic wlen_ready;
+  logic wlen_valid;
+  logic [3:0] wlen_head;
+  logic [$clog2(OUTSTANDING_MAX+1)-1:0] wlen_count;
+
+  // W read-out
+  logic [3:0] wbeat_index;
+  logic read_issue;
+  logic read_last;
+  logic read_pending;
+  logic read_pending_last;
+  logic [BEAT_W-1:0] ram_data;
+  logic [BEAT_BYTES-1:0] ram_strb;
+  wbeat_t wout_in;
+  wbeat_t wout_head;
+  logic wout_ready;
+  logic [WOUT_CW-1:0] wout_count;
+  logic [WOUT_CW:0] wout_used;
+
+  logic err_q;
+  code_e err_code_q;
+  logic [ADDR_W-1:0] err_addr_q;
+  logic wr_beat_q;
+
+  // Request arbitration
+  sn_dma_arb #(
+      .N(CLIENTS)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(req_valid),
+      .advance(req_accept),
+      .grant(req_grant)
+  );
+
+  assign req_ready  = (!req_active && !draining && !flush) ? req_grant : '0;
+  assign req_accept = (req_valid & req_ready) != '0;
+
+  always_comb begin
+    accept_index = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (req_grant[c]) begin
+        accept_index = CLIENT_W'(c);
+      end
+    end
+  end
+
+  // Burst length, capped by the 4 KiB page
+  assign cur_cap = (cur_addr[7:4] == 4'hf) ? (LEN_W'(BURST_MAX) - LEN_W'(cur_addr[3:0]))
+                                          : LEN_W'(BURST_MAX);
+  assign cur_len = (cur_rem < DMA_BEATS_W'(cur_cap)) ? LEN_W'(cur_rem) : cur_cap;
+
+  // Beat collection
+  assign buffer_space = (write_ptr - read_ptr) != PTR_W'(BUFFER_DEPTH);
+  assign collect_open = req_active && !draining && !flush && buffer_space && queue_ready;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_ready
+    assign data_ready[c] = collect_open && (req_client == CLIENT_W'(c));
+  end
+
+  assign beat_take  = collect_open && data_valid[req_client];
+  assign burst_done = beat_take && (cur_count + LEN_W'(1) == cur_len);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      req_active <= 1'b0;
+    end else if (req_accept) begin
+      req_active <= 1'b1;
+    end else if (burst_done && (cur_rem == DMA_BEATS_W'(cur_len))) begin
+      req_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_accept) begin
+      req_client <= accept_index;
+      cur_addr <= req_addr[accept_index][ADDR_W-1:4];
+      cur_rem <= req_beats[accept_index];
+      cur_count <= '0;
+    end else if (burst_done) begin
+      cur_addr  <= cur_addr + BEAT_ADDR_W'(cur_len);
+      cur_rem   <= cur_rem - DMA_BEATS_W'(cur_len);
+      cur_count <= '0;
+    end else if (beat_take) begin
+      cur_count <= cur_count + LEN_W'(1);
+    end
+  end
+
+  // Data buffer
+  sn_ram_tp #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_data_ram (
+      .clk(clk),
+      .re(read_issue),
+      .raddr(read_ptr[BUFFER_AW-1:0]),
+      .rdata(ram_data),
+      .we(beat_take),
+      .waddr(write_ptr[BUFFER_AW-1:0]),
+      .wdata(data[req_client])
+  );
+
+  sn_ram_tp #(
+      .WIDTH(BEAT_BYTES),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_strb_ram (
+      .clk(clk),
+      .re(read_issue),
+      .raddr(read_ptr[BUFFER_AW-1:0]),
+      .rdata(ram_strb),
+      .we(beat_take),
+      .waddr(write_ptr[BUFFER_AW-1:0]),
+      .wdata(strb[req_client])
+  );
+
+  // Data whose burst has not reached the AW stage is dropped on a flush
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      commit_ptr <= '0;
+    end else begin
+      if (flush) begin
+        write_ptr <= commit_ptr;
+      end else if (beat_take) begin
+        write_ptr <= write_ptr + PTR_W'(1);
+      end
+      if (read_issue) begin
+        read_ptr <= read_ptr + PTR_W'(1);
+      end
+      if (aw_load) begin
+        commit_ptr <= commit_ptr + PTR_W'({1'b0, queue_head.len} + 5'd1);
+      end
+    end
+  end
+
+  // Collected bursts
+  sn_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(burst_done),
+      .in_ready(queue_ready),
+      .in_data({cur_addr, 4'(cur_len - LEN_W'(1))}),
+      .out_valid(queue_valid),
+      .out_ready(aw_load),
+      .out_data(queue_head),
+      .count(queue_count)
+  );
+
+  // Address channel
+  assign aw_load = queue_valid && !flush && resp_ready && wlen_ready && (!aw_valid_q || aw_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_ready) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      aw_q <= queue_head;
+    end
+  end
+
+  assign aw_valid = aw_valid_q;
+  assign aw_addr  = {aw_q.addr, 4'h0};
+  assign aw_len   = {4'h0, aw_q.len};
+
+  // Bursts awaiting B, entered at the AW stage to bound what is in flight
+  sn_fifo #(
+      .WIDTH(BEAT_ADDR_W),
+      .DEPTH(OUTSTANDING_MAX)
+  ) u_resp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(aw_load),
+      .in_ready(resp_ready),
+      .in_data(queue_head.addr),
+      .out_valid(resp_valid),
+      .out_ready(b_valid),
+      .out_data(resp_addr),
+      .count(resp_count)
+  );
+
+  // Burst lengths released to W by the AW handshake
+  sn_fifo #(
+      .WIDTH(4),
+      .DEPTH(OUTSTANDING_MAX)
+  ) u_wlen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(aw_valid_q && aw_ready),
+      .in_ready(wlen_ready),
+      .in_data(aw_q.len),
+      .out_valid(wlen_valid),
+      .out_ready(read_issue && read_last),
+      .out_data(wlen_head),
+      .count(wlen_count)
+  );
+
+  // W read-out, one buffer read per cycle while the output FIFO has room
+  assign wout_used  = (WOUT_CW + 1)'(wout_count) + (WOUT_CW + 1)'(read_pending);
+  assign read_issue = wlen_valid && wout_ready && (wout_used < (WOUT_CW + 1)'(WOUT_DEPTH));
+  assign read_last  = (wbeat_index == wlen_head);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wbeat_index  <= '0;
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= read_issue;
+      if (read_issue) begin
+        wbeat_index <= read_last ? 4'd0 : wbeat_index + 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_pending_last <= read_last;
+    end
+  end
+
+  assign wout_in = '{data: ram_data, strb: ram_strb, last: read_pending_last};
+
+  sn_fifo #(
+      .WIDTH($bits(wbeat_t)),
+      .DEPTH(WOUT_DEPTH)
+  ) u_wout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(read_pending),
+      .in_ready(wout_ready),
+      .in_data(wout_in),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data(wout_head),
+      .count(wout_count)
+  );
+
+  assign w_data = wout_head.data;
+  assign w_strb = wout_head.strb;
+  assign w_last = wout_head.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_beat_q <= 1'b0;
+    end else begin
+      wr_beat_q <= w_valid && w_ready;
+    end
+  end
+
+  assign wr_beat = wr_beat_q;
+
+  // Response errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_q <= 1'b0;
+    end else begin
+      err_q <= b_valid && b_resp[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid) begin
+      err_code_q <= b_resp[0] ? CODE_AXI_DECERR : CODE_AXI_SLVERR;
+      err_addr_q <= {resp_addr, 4'h0};
+    end
+  end
+
+  assign err = err_q;
+  assign err_code = err_code_q;
+  assign err_addr = err_addr_q;
+
+  // Flush drain
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      draining <= 1'b0;
+    end else if (flush) begin
+      draining <= 1'b1;
+    end else if (!resp_valid && (wlen_count == '0) && (write_ptr == read_ptr) &&
+                 !read_pending && (wout_count == '0)) begin
+      draining <= 1'b0;
+    end
+  end
+
+  assign idle = !req_active && !draining && (queue_count == '0) && (resp_count == '0) &&
+      (write_ptr == read_ptr) && !read_pending && (wout_count == '0) && !err_q;
+
+endmodule
