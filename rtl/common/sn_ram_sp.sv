@@ -1,6 +1,7 @@
 // Single-port RAM wrapper with one cycle of read latency and no write mask.
-// Arrays up to SMALL_BITS are flops; larger ones are tiled from the ASAP7
-// fakeram macros, 256 bits wide and 64 or 256 words deep.
+// Arrays up to SMALL_BITS are flops. Larger ones are tiled from the ASAP7
+// fakeram macros: narrow deep arrays from the 2048x39 macro, narrow shallow
+// ones from 256x32, and wide ones from 64x256 or 256x256.
 module sn_ram_sp #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
@@ -15,7 +16,12 @@ module sn_ram_sp #(
 );
 
   localparam int SMALL_BITS = 4096;
-  localparam int MACRO_W = 256;
+
+  // Macro kinds
+  localparam int KIND_DEEP_NARROW = 0;
+  localparam int KIND_NARROW = 1;
+  localparam int KIND_SHALLOW_WIDE = 2;
+  localparam int KIND_WIDE = 3;
 
   if (WIDTH * DEPTH <= SMALL_BITS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -30,7 +36,11 @@ module sn_ram_sp #(
       end
     end
   end else begin : g_macros
-    localparam int MACRO_D = (DEPTH <= 64) ? 64 : 256;
+    localparam int KIND = (WIDTH <= 39 && DEPTH > 256) ? KIND_DEEP_NARROW :
+        (WIDTH <= 32) ? KIND_NARROW : (DEPTH <= 64) ? KIND_SHALLOW_WIDE : KIND_WIDE;
+    localparam int MACRO_W = (KIND == KIND_DEEP_NARROW) ? 39 : (KIND == KIND_NARROW) ? 32 : 256;
+    localparam int MACRO_D = (KIND == KIND_DEEP_NARROW) ? 2048 :
+        (KIND == KIND_SHALLOW_WIDE) ? 64 : 256;
     localparam int MACRO_AW = $clog2(MACRO_D);
     localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
     localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
@@ -62,7 +72,25 @@ module sn_ram_sp #(
       assign row_ce = en && (sel == SEL_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        if (MACRO_D == 64) begin : g_shallow
+        if (KIND == KIND_DEEP_NARROW) begin : g_deep_narrow
+          fakeram7_2048x39 u_macro (
+              .clk(clk),
+              .ce_in(row_ce),
+              .we_in(we),
+              .addr_in(macro_addr),
+              .wd_in(wide_wdata[col*MACRO_W+:MACRO_W]),
+              .rd_out(bank_rdata[row][col*MACRO_W+:MACRO_W])
+          );
+        end else if (KIND == KIND_NARROW) begin : g_narrow
+          fakeram7_256x32 u_macro (
+              .clk(clk),
+              .ce_in(row_ce),
+              .we_in(we),
+              .addr_in(macro_addr),
+              .wd_in(wide_wdata[col*MACRO_W+:MACRO_W]),
+              .rd_out(bank_rdata[row][col*MACRO_W+:MACRO_W])
+          );
+        end else if (KIND == KIND_SHALLOW_WIDE) begin : g_shallow
           fakeram7_64x256 u_macro (
               .clk(clk),
               .ce_in(row_ce),
@@ -71,7 +99,7 @@ module sn_ram_sp #(
               .wd_in(wide_wdata[col*MACRO_W+:MACRO_W]),
               .rd_out(bank_rdata[row][col*MACRO_W+:MACRO_W])
           );
-        end else begin : g_deep
+        end else begin : g_wide
           fakeram7_256x256 u_macro (
               .clk(clk),
               .ce_in(row_ce),

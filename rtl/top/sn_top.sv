@@ -72,7 +72,7 @@ module sn_top #(
   // Control
   sn_ring_if ring ();
   sn_perf_if perf ();
-  sn_job_if job ();
+  sn_job_if job_bus ();
   sn_dma_ctl_if dma_ctl ();
 
   // Operations
@@ -146,7 +146,7 @@ module sn_top #(
       .rst_n(rst_n),
       .ring(ring.cmd),
       .perf(perf.cmd),
-      .job(job.cmd),
+      .job(job_bus.cmd),
       .dma_ctl(dma_ctl.cmd),
       .dma_rd(rd_cmd.client),
       .dma_wr(wr_cmd.client),
@@ -212,7 +212,7 @@ module sn_top #(
   ) u_wld (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .op(op_wld.unit),
       .dma_rd(rd_wld.client),
       .tile(tile.loader),
@@ -222,7 +222,7 @@ module sn_top #(
   sn_tmx u_tmx (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .op(op_tmx.unit),
       .tile(tile.array),
       .code_rd(code_rd_tmx.client),
@@ -233,7 +233,7 @@ module sn_top #(
   sn_rnd u_rnd (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .tbl(tbl.owner),
       .epi_in(epi_acc.sink),
       .epi_scaled(epi_scaled.source),
@@ -249,7 +249,7 @@ module sn_top #(
   ) u_rope (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .tbl(tbl.owner),
       .epi_in(epi_scaled.sink),
       .epi_out(epi_rotated.source)
@@ -258,7 +258,7 @@ module sn_top #(
   sn_ffn u_ffn (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .tbl(tbl.owner),
       .epi_in(epi_out.sink),
       .vec_rd(vec_rd_ffn.client),
@@ -271,7 +271,7 @@ module sn_top #(
   ) u_nrm (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .op(op_nrm.unit),
       .tbl(tbl.owner),
       .vec_rd(vec_rd_nrm.client),
@@ -285,7 +285,7 @@ module sn_top #(
   ) u_att (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .op(op_att.unit),
       .tbl(tbl.owner),
       .vec_rd(vec_rd_att.client),
@@ -297,7 +297,7 @@ module sn_top #(
   sn_head u_head (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .op(op_head.unit),
       .tbl(tbl.owner),
       .dma_rd(rd_head.client),
@@ -313,7 +313,7 @@ module sn_top #(
   ) u_spm (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job_bus.unit),
       .op(op_spm.unit),
       .vec_rd_nrm(vec_rd_nrm.spm),
       .vec_rd_att(vec_rd_att.spm),
