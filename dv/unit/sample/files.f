@@ -1,0 +1,12 @@
+rtl/pkg/sn_pkg.sv
+rtl/if/sn_tbl_if.sv
+rtl/common/sn_fifo.sv
+rtl/common/sn_fifo_chk.sv
+rtl/common/sn_ram_sp.sv
+rtl/common/sn_ram_tp.sv
+rtl/macro_models/fakeram7_256x256.sv
+rtl/macro_models/fakeram7_64x256.sv
+rtl/head/sn_head_topk.sv
+rtl/head/sn_head_sample.sv
+rtl/head/sn_head_sample_chk.sv
+dv/unit/sample/tb_sample.sv

@@ -1,0 +1,233 @@
+// Unit testbench for sn_head_sample, driven by the vectors from gen.py
+module tb_sample;
+  import sn_pkg::*;
+
+  localparam int TIMEOUT = 400;
+  localparam int LOGITS_MAX = V_MAX;
+
+  logic clk;
+  logic rst_n;
+  logic flush;
+  logic start;
+  logic logit_valid;
+  logic signed [LOGIT_W-1:0] logit;
+  logic [TOKEN_W-1:0] id;
+  logic row_done;
+  logic [31:0] rand_word;
+  logic choice_valid;
+  logic [TOKEN_W-1:0] choice;
+
+  string vectors;
+  int checks;
+  int longest_walk;
+  int choices_seen;
+  int logits[LOGITS_MAX];
+
+  sn_tbl_if tbl ();
+
+  sn_head_sample dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .tbl(tbl.owner),
+      .start(start),
+      .logit_valid(logit_valid),
+      .logit(logit),
+      .id(id),
+      .row_done(row_done),
+      .rand_word(rand_word),
+      .choice_valid(choice_valid),
+      .choice(choice)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if (choice_valid) begin
+      choices_seen <= choices_seen + 1;
+    end
+  end
+
+  // Idle cycles before a logit, each taken with pct percent probability
+  function automatic int pause_cycles(input int pct);
+    int cycles;
+    cycles = 0;
+    forever begin
+      if (int'($urandom_range(99)) >= pct) return cycles;
+      cycles++;
+    end
+  endfunction
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Table load
+  // Every EXP write is followed by a SIGMOID write to the same index with
+  // other data, which the unit must ignore. Upper data bits carry junk.
+  task automatic load_table(input string path);
+    int fd;
+    logic [TBL_W-1:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    for (int j = 0; j < TABLE_ENTRIES; j++) begin
+      void'($fscanf(fd, "%d", value));
+      @(negedge clk);
+      tbl.valid = 1'b1;
+      tbl.id = TBL_EXP;
+      tbl.index = TBL_INDEX_W'(j);
+      tbl.data = {15'($urandom), value};
+      @(negedge clk);
+      tbl.id   = TBL_SIGMOID;
+      tbl.data = $urandom;
+    end
+    @(negedge clk);
+    tbl.valid = 1'b0;
+    $fclose(fd);
+  endtask
+
+  // Stream one row with random gaps. A nonnegative abort_at raises flush
+  // after that many logits, or during the walk when it equals the row length.
+  task automatic stream_row(input int count, input int gap_pct, input int abort_at);
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    for (int k = 0; k < count; k++) begin
+      if (k == abort_at && abort_at < count) begin
+        logit_valid = 1'b0;
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+        return;
+      end
+      logit_valid = 1'b0;
+      idle(pause_cycles(gap_pct));
+      logit_valid = 1'b1;
+      logit = logits[k];
+      id = TOKEN_W'(k);
+      @(negedge clk);
+    end
+    logit_valid = 1'b0;
+    idle(int'($urandom_range(2)));
+    row_done = 1'b1;
+    @(negedge clk);
+    row_done = 1'b0;
+    if (abort_at == count) begin
+      idle(20 + int'($urandom_range(40)));
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+    end
+  endtask
+
+  task automatic run_rows(input string path);
+    int fd;
+    int rows;
+    int count;
+    longint word;
+    int exp_total;
+    int exp_target;
+    int exp_choice;
+    int abort_at;
+    int gap_pct;
+    int cycles;
+    int seen;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(fd, "%d", rows));
+    for (int row = 0; row < rows; row++) begin
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d",
+          count,
+          word,
+          exp_total,
+          exp_target,
+          exp_choice,
+          abort_at,
+          gap_pct
+      ));
+      for (int k = 0; k < count; k++) begin
+        void'($fscanf(fd, "%d", logits[k]));
+      end
+      rand_word = word[31:0];
+
+      // Aborted attempt, then the full row
+      if (abort_at >= 0) begin
+        seen = choices_seen;
+        stream_row(count, gap_pct, abort_at);
+        idle(100);
+        if (choices_seen != seen) $fatal(1, "row %0d: choice after flush", row);
+        checks++;
+      end
+      seen = choices_seen;
+      stream_row(count, gap_pct, -1);
+
+      cycles = 0;
+      while (choices_seen == seen) begin
+        @(negedge clk);
+        cycles++;
+        if (cycles > TIMEOUT) $fatal(1, "row %0d: no choice", row);
+      end
+
+      if (cycles > longest_walk) longest_walk = cycles;
+
+      // Result
+      if (int'(dut.total) != exp_total) begin
+        $fatal(1, "row %0d: total %0d, expected %0d", row, dut.total, exp_total);
+      end
+      if (int'(dut.target) != exp_target) begin
+        $fatal(1, "row %0d: target %0d, expected %0d", row, dut.target, exp_target);
+      end
+      if (int'(choice) != exp_choice) begin
+        $fatal(1, "row %0d (V %0d, word %0d): choice %0d, expected %0d", row, count, word, choice,
+               exp_choice);
+      end
+      checks++;
+
+      idle(2);
+      if (choices_seen != seen + 1) $fatal(1, "row %0d: %0d choices", row, choices_seen - seen);
+      idle(int'($urandom_range(3)));
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    process::self().srandom(260500);
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
+    checks = 0;
+    longest_walk = 0;
+    choices_seen = 0;
+    rst_n = 1'b0;
+    flush = 1'b0;
+    start = 1'b0;
+    logit_valid = 1'b0;
+    logit = '0;
+    id = '0;
+    row_done = 1'b0;
+    rand_word = '0;
+    tbl.valid = 1'b0;
+    tbl.id = TBL_EXP;
+    tbl.index = '0;
+    tbl.data = '0;
+    idle(4);
+    rst_n = 1'b1;
+    idle(2);
+
+    load_table({vectors, "/exp_contract.txt"});
+    run_rows({vectors, "/rows_contract.txt"});
+    load_table({vectors, "/exp_ramp.txt"});
+    run_rows({vectors, "/rows_ramp.txt"});
+
+    if (checks == 0) $fatal(1, "no checks ran");
+    $display("%0d checks, longest walk %0d cycles after row_done", checks, longest_walk);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
