@@ -1,0 +1,17 @@
+rtl/pkg/sn_pkg.sv
+rtl/if/sn_epi_if.sv
+rtl/if/sn_job_if.sv
+rtl/if/sn_tbl_if.sv
+rtl/if/sn_vec_rd_if.sv
+rtl/if/sn_vec_wr_if.sv
+rtl/if/sn_sink_if.sv
+rtl/common/sn_fifo.sv
+rtl/common/sn_fifo_chk.sv
+rtl/common/sn_ram_sp.sv
+rtl/common/sn_ram_tp.sv
+rtl/macro_models/fakeram7_256x256.sv
+rtl/macro_models/fakeram7_64x256.sv
+rtl/rnd/sn_rnd_pow2.sv
+rtl/ffn/sn_ffn.sv
+rtl/ffn/sn_ffn_chk.sv
+dv/unit/ffn/tb_ffn.sv

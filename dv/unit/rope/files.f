@@ -1,0 +1,14 @@
+rtl/pkg/sn_pkg.sv
+rtl/if/sn_epi_if.sv
+rtl/if/sn_job_if.sv
+rtl/if/sn_tbl_if.sv
+rtl/common/sn_fifo.sv
+rtl/common/sn_fifo_chk.sv
+rtl/common/sn_ram_sp.sv
+rtl/common/sn_ram_tp.sv
+rtl/macro_models/fakeram7_256x256.sv
+rtl/macro_models/fakeram7_64x256.sv
+rtl/rnd/sn_rnd_pow2.sv
+rtl/rope/sn_rope.sv
+rtl/rope/sn_rope_chk.sv
+dv/unit/rope/tb_rope.sv

@@ -1,0 +1,144 @@
+// Assertions for sn_ffn
+module sn_ffn_chk
+  import sn_pkg::*;
+#(
+    parameter int DEPTH = 16,
+    parameter int OCC_W = 5,
+    parameter int EPI_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + 3 + LAYER_W + AMAX_W + 1,
+    parameter int RD_W  = 2 + POS_W + VWORD_W,
+    parameter int WR_W  = 2 + POS_W + VWORD_W + LANES * ACT_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic in_ready,
+    input logic [EPI_W-1:0] in_data,
+    input logic gate_in,
+    input logic up_in,
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic [RD_W-1:0] rd_data,
+    input logic wr_valid,
+    input logic wr_ready,
+    input logic [WR_W-1:0] wr_data,
+    input logic wr_last,
+    input logic last_done,
+    input logic [OCC_W-1:0] occupancy,
+    input logic accept,
+    input logic pending_in_ready,
+    input logic [OCC_W-1:0] pending_count,
+    input logic rsp_valid,
+    input logic old_in_ready,
+    input logic [OCC_W-1:0] old_count,
+    input logic write_push,
+    input logic write_in_ready,
+    input logic [OCC_W-1:0] write_count,
+    input logic table_we,
+    input logic table_read
+);
+
+  // Held streams
+  a_in_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (in_valid && !in_ready) |=> (in_valid && $stable(
+      in_data
+  )));
+
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (rd_valid && !rd_ready) |=> (rd_valid && $stable(
+      rd_data
+  )));
+
+  a_wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (wr_valid && !wr_ready) |=> (wr_valid && $stable(
+      wr_data
+  )));
+
+  // FIFO room comes from the occupancy count
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) occupancy <= OCC_W'(DEPTH));
+
+  a_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) accept |-> pending_in_ready);
+
+  a_old_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rsp_valid |-> old_in_ready);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) write_push |-> write_in_ready);
+
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (pending_count <= occupancy) && (write_count <= occupancy) && (old_count <= pending_count));
+
+  // Table loads never meet a drain
+  a_table_port :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !(table_we && table_read));
+
+  // Gate and up beats alternate
+  logic after_gate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      after_gate <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      after_gate <= gate_in;
+    end
+  end
+
+  a_gate_up_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      in_valid |-> (after_gate ? up_in : !up_in));
+
+  a_last_done :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) last_done |-> $past(
+      wr_valid && wr_ready && wr_last
+  ));
+
+endmodule
+
+bind sn_ffn sn_ffn_chk #(
+    .DEPTH(DEPTH),
+    .OCC_W(OCC_W)
+) u_sn_ffn_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(epi_in.valid),
+    .in_ready(epi_in.ready),
+    .in_data({
+      epi_in.value,
+      epi_in.row,
+      epi_in.slot,
+      epi_in.col,
+      epi_in.matrix,
+      epi_in.layer,
+      epi_in.amax,
+      epi_in.last
+    }),
+    .gate_in(epi_in.matrix == sn_pkg::MAT_GATE),
+    .up_in(epi_in.matrix == sn_pkg::MAT_UP),
+    .rd_valid(vec_rd.req_valid),
+    .rd_ready(vec_rd.req_ready),
+    .rd_data({vec_rd.req_region, vec_rd.req_row, vec_rd.req_word}),
+    .wr_valid(vec_wr.valid),
+    .wr_ready(vec_wr.ready),
+    .wr_data({vec_wr.region, vec_wr.row, vec_wr.word, vec_wr.data}),
+    .wr_last(write_head.last),
+    .last_done(sink.last_done),
+    .occupancy(occupancy),
+    .accept(accept),
+    .pending_in_ready(pending_in_ready),
+    .pending_count(pending_count),
+    .rsp_valid(vec_rd.rsp_valid),
+    .old_in_ready(old_in_ready),
+    .old_count(old_count),
+    .write_push(write_push),
+    .write_in_ready(write_in_ready),
+    .write_count(write_count),
+    .table_we(table_we),
+    .table_read(table_read)
+);

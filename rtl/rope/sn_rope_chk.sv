@@ -1,0 +1,123 @@
+// Assertions for sn_rope
+module sn_rope_chk
+  import sn_pkg::*;
+#(
+    parameter int DEPTH = 8,
+    parameter int OCC_W = 4,
+    parameter int EPI_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + 3 + LAYER_W + AMAX_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic in_ready,
+    input logic [EPI_W-1:0] in_data,
+    input logic in_rotated,
+    input logic [1:0] in_word,
+    input logic out_valid,
+    input logic out_ready,
+    input logic [EPI_W-1:0] out_data,
+    input logic out_rotated,
+    input logic [1:0] out_word,
+    input logic [OCC_W-1:0] occupancy,
+    input logic out_push,
+    input logic out_in_ready,
+    input logic [OCC_W-1:0] out_count,
+    input logic table_read,
+    input logic table_write
+);
+
+  a_in_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (in_valid && !in_ready) |=> (in_valid && $stable(
+      in_data
+  )));
+
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_data
+  )));
+
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) occupancy <= OCC_W'(DEPTH));
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) out_push |-> out_in_ready);
+
+  a_out_within_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) out_count <= occupancy);
+
+  a_table_port :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !(table_read && table_write));
+
+  // Q and K heads are four beats, words 0 to 3, on both sides
+  logic [1:0] in_expected;
+  logic [1:0] out_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_expected  <= '0;
+      out_expected <= '0;
+    end else begin
+      if (in_valid && in_ready && in_rotated) begin
+        in_expected <= in_expected + 1'b1;
+      end
+      if (out_valid && out_ready && out_rotated) begin
+        out_expected <= out_expected + 1'b1;
+      end
+    end
+  end
+
+  a_in_grouping :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (in_valid && in_rotated) |-> (in_word == in_expected));
+
+  a_out_grouping :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (out_valid && out_rotated) |-> (out_word == out_expected));
+
+endmodule
+
+bind sn_rope sn_rope_chk #(
+    .DEPTH(DEPTH),
+    .OCC_W(OCC_W)
+) u_sn_rope_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(epi_in.valid),
+    .in_ready(epi_in.ready),
+    .in_data({
+      epi_in.value,
+      epi_in.row,
+      epi_in.slot,
+      epi_in.col,
+      epi_in.matrix,
+      epi_in.layer,
+      epi_in.amax,
+      epi_in.last
+    }),
+    .in_rotated((epi_in.matrix == sn_pkg::MAT_Q) || (epi_in.matrix == sn_pkg::MAT_K)),
+    .in_word(epi_in.col[4:3]),
+    .out_valid(epi_out.valid),
+    .out_ready(epi_out.ready),
+    .out_data({
+      epi_out.value,
+      epi_out.row,
+      epi_out.slot,
+      epi_out.col,
+      epi_out.matrix,
+      epi_out.layer,
+      epi_out.amax,
+      epi_out.last
+    }),
+    .out_rotated((epi_out.matrix == sn_pkg::MAT_Q) || (epi_out.matrix == sn_pkg::MAT_K)),
+    .out_word(epi_out.col[4:3]),
+    .occupancy(occupancy),
+    .out_push(out_push),
+    .out_in_ready(out_in_ready),
+    .out_count(out_count),
+    .table_read(table_read),
+    .table_write(cos_we || sin_we)
+);
