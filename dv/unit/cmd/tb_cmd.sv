@@ -1,0 +1,1438 @@
+// Sequencer testbench: ring, DMA and memory models, behavioural units and an
+// operation list built here from the job loop
+module tb_cmd;
+  import sn_pkg::*;
+
+  localparam int C_CAP = 128;
+  localparam int H_CAP = 4;
+  localparam int F_CAP = 336;
+  localparam int P_ROPE_CAP = 128;
+  localparam int FFN_ROWS = ffn_block_rows(C_CAP, HEAD_DIM * H_CAP, F_CAP);
+  localparam int RING_SIZE = 8;
+  localparam logic [31:0] RING_BASE = 32'h0001_0000;
+  localparam int MAX_LATENCY = 40;
+  localparam int ABORT_LIMIT = 2000;
+
+  typedef struct {
+    int mode;
+    int kv_en;
+    int layers;
+    int heads;
+    int ffn;
+    int vocab;
+    int window;
+    int p_rope;
+    int prompt;
+    int count;
+    int unsigned image;
+    int unsigned tokens;
+    int unsigned logits;
+    int unsigned kv;
+    int unsigned random;
+  } desc_t;
+
+  typedef struct {
+    int code;
+    int unsigned detail;
+    bit ring_err;
+    longint cycle;
+  } completion_t;
+
+  typedef int int_list_t[$];
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int checks;
+
+  sn_ring_if ring ();
+  sn_perf_if perf ();
+  sn_job_if job ();
+  sn_dma_ctl_if dma_ctl ();
+  sn_dma_rd_if dma_rd ();
+  sn_dma_wr_if dma_wr ();
+  sn_op_if op_wld ();
+  sn_op_if op_tmx ();
+  sn_op_if op_nrm ();
+  sn_op_if op_att ();
+  sn_op_if op_head ();
+  sn_op_if op_spm ();
+  sn_sink_if sink_ffn ();
+  sn_sink_if sink_kv ();
+
+  sn_cmd #(
+      .C_CAP(C_CAP),
+      .H_CAP(H_CAP),
+      .F_CAP(F_CAP),
+      .P_ROPE_CAP(P_ROPE_CAP)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ring(ring.cmd),
+      .perf(perf.cmd),
+      .job(job.cmd),
+      .dma_ctl(dma_ctl.cmd),
+      .dma_rd(dma_rd.client),
+      .dma_wr(dma_wr.client),
+      .op_wld(op_wld.cmd),
+      .op_tmx(op_tmx.cmd),
+      .op_nrm(op_nrm.cmd),
+      .op_att(op_att.cmd),
+      .op_head(op_head.cmd),
+      .op_spm(op_spm.cmd),
+      .sink_ffn(sink_ffn.cmd),
+      .sink_kv(sink_kv.cmd)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always_ff @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  // Memory, byte addressed
+  logic [7:0] mem[int unsigned];
+
+  function automatic logic [7:0] mem_byte(input int unsigned addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  function automatic logic [31:0] mem_word(input int unsigned addr);
+    return {mem_byte(addr + 3), mem_byte(addr + 2), mem_byte(addr + 1), mem_byte(addr)};
+  endfunction
+
+  task automatic put_word(input int unsigned addr, input logic [31:0] value);
+    for (int i = 0; i < 4; i++) mem[addr+i] = value[8*i+:8];
+  endtask
+
+  task automatic put_token(input int unsigned addr, input int token);
+    mem[addr]   = token[7:0];
+    mem[addr+1] = token[15:8];
+  endtask
+
+  // Ring registers as sn_csr keeps them
+  logic [15:0] ring_head;
+  assign ring.head = ring_head;
+  assign ring.base = RING_BASE[31:6];
+  assign ring.size = 16'(RING_SIZE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_head <= '0;
+    else if (ring.complete) ring_head <= 16'((ring_head + 1) % RING_SIZE);
+  end
+
+  completion_t completions[4096];
+  int completed;
+  int completions_read;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      completed <= 0;
+    end else if (ring.complete) begin
+      completions[completed] <= '{
+          int'(ring.complete_code),
+          ring.complete_detail,
+          ring.complete_ring_err,
+          cycle
+      };
+      completed <= completed + 1;
+    end
+  end
+
+  // Per-job counters, cleared by the test sequence between jobs
+  logic count_clear;
+
+  // DMA model
+  typedef struct {
+    int unsigned addr;
+    int words;
+    longint due;
+    bit reported;
+  } rd_req_t;
+
+  typedef struct {
+    int unsigned addr;
+    int beats;
+    int taken;
+  } wr_req_t;
+
+  rd_req_t rd_queue[$];
+  wr_req_t wr_queue[$];
+  longint b_due[$];
+  int unsigned b_addr[$];
+  bit b_err[$];
+  int rd_beat;
+  int rd_count;
+  int wr_count;
+  logic rd_ready_q;
+  logic wr_ready_q;
+  logic data_ready_q;
+  int unsigned rd_err_lo;
+  int unsigned rd_err_hi;
+  int unsigned wr_err_lo;
+  int unsigned wr_err_hi;
+  code_e rd_err_code;
+  code_e wr_err_code;
+  int rd_reqs;
+  int wr_reqs;
+  int unsigned first_rd_addr;
+  int first_rd_words;
+  int flushes;
+  int token_writes_ok;
+
+  assign dma_rd.req_ready  = rd_ready_q;
+  assign dma_wr.req_ready  = wr_ready_q;
+  assign dma_wr.data_ready = data_ready_q;
+  assign dma_ctl.rd_idle   = (rd_count == 0);
+  assign dma_ctl.wr_idle   = (wr_count == 0);
+
+  function automatic bit in_range(input int unsigned addr, input int unsigned lo,
+                                  input int unsigned hi);
+    return (addr >= lo) && (addr < hi);
+  endfunction
+
+  always @(posedge clk) begin
+    logic read_err;
+    dma_rd.data_valid <= 1'b0;
+    dma_rd.data_last <= 1'b0;
+    dma_rd.data_err <= 1'b0;
+    dma_rd.data <= '0;
+    dma_ctl.err <= 1'b0;
+    dma_ctl.err_code <= CODE_NONE;
+    dma_ctl.err_addr <= '0;
+    if (!rst_n) begin
+      rd_queue.delete();
+      wr_queue.delete();
+      b_due.delete();
+      b_addr.delete();
+      b_err.delete();
+      rd_beat <= 0;
+      rd_count <= 0;
+      wr_count <= 0;
+      rd_ready_q <= 1'b0;
+      wr_ready_q <= 1'b0;
+      data_ready_q <= 1'b0;
+      rd_reqs <= 0;
+      wr_reqs <= 0;
+      flushes <= 0;
+      token_writes_ok <= 0;
+    end else if (count_clear) begin
+      rd_reqs <= 0;
+      wr_reqs <= 0;
+      flushes <= 0;
+      token_writes_ok <= 0;
+    end else begin
+      int rd_delta;
+      int wr_delta;
+      rd_delta = 0;
+      wr_delta = 0;
+      read_err = 1'b0;
+      if (dma_ctl.flush) flushes <= flushes + 1;
+
+      // Read requests
+      if (dma_rd.req_valid && dma_rd.req_ready) begin
+        rd_req_t entry;
+        if (dma_rd.req_addr[1:0] != 0 || dma_rd.req_words == 0)
+          $fatal(1, "bad read request %h %0d", dma_rd.req_addr, dma_rd.req_words);
+        entry.addr = dma_rd.req_addr;
+        entry.words = int'(dma_rd.req_words);
+        entry.due = cycle + longint'($urandom_range(MAX_LATENCY, 4));
+        entry.reported = 1'b0;
+        rd_queue.push_back(entry);
+        if (rd_reqs == 0) begin
+          first_rd_addr  <= dma_rd.req_addr;
+          first_rd_words <= int'(dma_rd.req_words);
+        end
+        rd_reqs <= rd_reqs + 1;
+        rd_delta += 1;
+      end
+
+      // Read data, realigned to word 0
+      if (rd_queue.size() != 0 && cycle >= rd_queue[0].due && $urandom_range(3, 0) != 0) begin
+        logic [BEAT_W-1:0] beat;
+        bit last;
+        beat = '0;
+        for (int j = 0; j < 4; j++) begin
+          int w;
+          w = 4 * rd_beat + j;
+          if (w < rd_queue[0].words) begin
+            beat[32*j+:32] = mem_word(rd_queue[0].addr + 4 * w);
+            if (in_range(rd_queue[0].addr + 4 * w, rd_err_lo, rd_err_hi)) read_err = 1'b1;
+          end
+        end
+        last = (4 * (rd_beat + 1) >= rd_queue[0].words);
+        dma_rd.data_valid <= 1'b1;
+        dma_rd.data <= beat;
+        dma_rd.data_last <= last;
+        dma_rd.data_err <= read_err;
+        if (read_err && !rd_queue[0].reported) begin
+          dma_ctl.err <= 1'b1;
+          dma_ctl.err_code <= rd_err_code;
+          dma_ctl.err_addr <= {rd_queue[0].addr[31:4], 4'b0};
+          rd_queue[0].reported = 1'b1;
+        end else begin
+          read_err = 1'b0;
+        end
+        if (last) begin
+          void'(rd_queue.pop_front());
+          rd_beat <= 0;
+          rd_delta -= 1;
+        end else begin
+          rd_beat <= rd_beat + 1;
+        end
+      end
+
+      // Write requests and data
+      if (dma_wr.req_valid && dma_wr.req_ready) begin
+        wr_req_t entry;
+        if (dma_wr.req_addr[3:0] != 0 || dma_wr.req_beats != 1)
+          $fatal(1, "bad write request %h %0d", dma_wr.req_addr, dma_wr.req_beats);
+        entry.addr  = dma_wr.req_addr;
+        entry.beats = int'(dma_wr.req_beats);
+        entry.taken = 0;
+        wr_queue.push_back(entry);
+        wr_reqs <= wr_reqs + 1;
+        wr_delta += 1;
+      end
+      if (dma_wr.data_valid && dma_wr.data_ready) begin
+        bit bad;
+        if (wr_queue.size() == 0) $fatal(1, "write data before its request");
+        bad = in_range(wr_queue[0].addr, wr_err_lo, wr_err_hi);
+        if (!bad) begin
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            if (dma_wr.strb[b]) mem[wr_queue[0].addr+b] = dma_wr.data[8*b+:8];
+          end
+        end
+        wr_queue[0].taken++;
+        if (dma_wr.data_last != (wr_queue[0].taken == wr_queue[0].beats))
+          $fatal(1, "write last flag out of place");
+        if (dma_wr.data_last) begin
+          b_due.push_back(cycle + longint'($urandom_range(MAX_LATENCY, 3)));
+          b_addr.push_back(wr_queue[0].addr);
+          b_err.push_back(bad);
+          if (!bad && dma_wr.strb != '1) token_writes_ok <= token_writes_ok + 1;
+          void'(wr_queue.pop_front());
+        end
+      end
+
+      // Write responses
+      if (b_due.size() != 0 && cycle >= b_due[0] && !read_err) begin
+        if (b_err[0]) begin
+          dma_ctl.err <= 1'b1;
+          dma_ctl.err_code <= wr_err_code;
+          dma_ctl.err_addr <= b_addr[0];
+        end
+        void'(b_due.pop_front());
+        void'(b_addr.pop_front());
+        void'(b_err.pop_front());
+        wr_delta -= 1;
+      end
+
+      rd_count <= rd_count + rd_delta;
+      wr_count <= wr_count + wr_delta;
+      rd_ready_q <= ($urandom_range(1, 0) != 0);
+      wr_ready_q <= ($urandom_range(1, 0) != 0);
+      data_ready_q <= ($urandom_range(1, 0) != 0);
+    end
+  end
+
+  // Units
+  logic [31:0] head_token;
+  int wld_fault_at;
+  int nrm_fault_at;
+  op_t wld_done_op;
+  op_t tmx_done_op;
+  op_t nrm_done_op;
+  op_t att_done_op;
+  op_t head_done_op;
+  int wld_accepted;
+  int tmx_accepted;
+  int nrm_accepted;
+  int att_accepted;
+  int head_accepted;
+  int no_fault;
+
+  assign no_fault = -1;
+
+  tb_cmd_unit #(
+      .DEPTH(2)
+  ) u_wld (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .port(op_wld.unit),
+      .head_token(32'h0),
+      .fault_at(wld_fault_at),
+      .fault_code(CODE_BAD_TRIT),
+      .fault_data(32'h0305_0011),
+      .done_op(wld_done_op),
+      .accepted(wld_accepted)
+  );
+
+  tb_cmd_unit #(
+      .DEPTH(2)
+  ) u_tmx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .port(op_tmx.unit),
+      .head_token(32'h0),
+      .fault_at(no_fault),
+      .fault_code(CODE_NONE),
+      .fault_data(32'h0),
+      .done_op(tmx_done_op),
+      .accepted(tmx_accepted)
+  );
+
+  tb_cmd_unit #(
+      .DEPTH(1)
+  ) u_nrm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .port(op_nrm.unit),
+      .head_token(32'h0),
+      .fault_at(nrm_fault_at),
+      .fault_code(CODE_AXI_DECERR),
+      .fault_data(32'h0000_7770),
+      .done_op(nrm_done_op),
+      .accepted(nrm_accepted)
+  );
+
+  tb_cmd_unit #(
+      .DEPTH(2)
+  ) u_att (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .port(op_att.unit),
+      .head_token(32'h0),
+      .fault_at(no_fault),
+      .fault_code(CODE_NONE),
+      .fault_data(32'h0),
+      .done_op(att_done_op),
+      .accepted(att_accepted)
+  );
+
+  tb_cmd_unit #(
+      .DEPTH(2),
+      .MAX_DELAY(20)
+  ) u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .port(op_head.unit),
+      .head_token(head_token),
+      .fault_at(no_fault),
+      .fault_code(CODE_NONE),
+      .fault_data(32'h0),
+      .done_op(head_done_op),
+      .accepted(head_accepted)
+  );
+
+  assign op_spm.ready = 1'b0;
+  assign op_spm.done = 1'b0;
+  assign op_spm.done_data = '0;
+  assign op_spm.fault = 1'b0;
+  assign op_spm.fault_code = CODE_NONE;
+  assign op_spm.fault_data = '0;
+
+  // Head tokens handed out in order
+  int head_list [$];
+  int head_next;
+  assign head_token = 32'((head_next < head_list.size()) ? head_list[head_next] : 5);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || count_clear) head_next <= 0;
+    else if (op_head.done && head_done_op.kind == OP_HEAD) head_next <= head_next + 1;
+  end
+
+  // Epilogue sinks, in order per sink and in either order against tmx done
+  longint kv_due[$];
+  longint ffn_due[$];
+  longint kv_last;
+  longint ffn_last;
+
+  always_ff @(posedge clk) begin
+    sink_kv.last_done  <= 1'b0;
+    sink_ffn.last_done <= 1'b0;
+    if (!rst_n || job.flush) begin
+      kv_due.delete();
+      ffn_due.delete();
+      kv_last  <= 0;
+      ffn_last <= 0;
+    end else begin
+      if (op_tmx.valid && op_tmx.ready) begin
+        longint when;
+        when = cycle + longint'($urandom_range(16, 1));
+        if (op_tmx.op.matrix == MAT_K || op_tmx.op.matrix == MAT_V) begin
+          if (when <= kv_last) when = kv_last + 1;
+          kv_last <= when;
+          kv_due.push_back(when);
+        end else begin
+          if (when <= ffn_last) when = ffn_last + 1;
+          ffn_last <= when;
+          ffn_due.push_back(when);
+        end
+      end
+      if (kv_due.size() != 0 && cycle >= kv_due[0]) begin
+        sink_kv.last_done <= 1'b1;
+        void'(kv_due.pop_front());
+      end
+      if (ffn_due.size() != 0 && cycle >= ffn_due[0]) begin
+        sink_ffn.last_done <= 1'b1;
+        void'(ffn_due.pop_front());
+      end
+    end
+  end
+
+  // Observed operations and their completion order
+  op_t seen_main[$];
+  op_t seen_wld[$];
+  int open_total;
+  int open_embed;
+  int open_attend;
+  int open_matmul;
+  int open_table;
+  bit mm_kv[$];
+  bit mm_tmx_done[$];
+  bit mm_sink_done[$];
+  int mm_tmx_next;
+  int mm_base;
+
+  function automatic int kind_class(input op_kind_e kind);
+    case (kind)
+      OP_EMBED: return 1;
+      OP_ATTEND: return 2;
+      OP_MATMUL: return 3;
+      OP_TBL_JOB, OP_TBL_NORM: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic check_issue(input op_t op);
+    int others;
+    case (op.kind)
+      OP_EMBED: others = open_total - open_embed;
+      OP_ATTEND: others = open_total - open_attend;
+      OP_MATMUL: others = open_total - open_matmul;
+      OP_TBL_NORM: others = open_total - open_table;
+      default: others = open_total;
+    endcase
+    if (others != 0)
+      $fatal(1, "op %s issued with %0d earlier operations open", op.kind.name(), others);
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || count_clear) begin
+      seen_main.delete();
+      seen_wld.delete();
+    end
+    if (!rst_n || job.flush) begin
+      open_total  = 0;
+      open_embed  = 0;
+      open_attend = 0;
+      open_matmul = 0;
+      open_table  = 0;
+      mm_kv.delete();
+      mm_tmx_done.delete();
+      mm_sink_done.delete();
+      mm_tmx_next = 0;
+      mm_base = 0;
+    end else begin
+      int opened[5];
+      int closed[5];
+      for (int i = 0; i < 5; i++) begin
+        opened[i] = 0;
+        closed[i] = 0;
+      end
+
+      // Issue
+      if (op_wld.valid && op_wld.ready) begin
+        seen_wld.push_back(op_wld.op);
+        if (op_wld.op.kind != OP_MATMUL) begin
+          check_issue(op_wld.op);
+          seen_main.push_back(op_wld.op);
+          opened[4]++;
+        end
+      end
+      if (op_tmx.valid && op_tmx.ready) begin
+        check_issue(op_tmx.op);
+        seen_main.push_back(op_tmx.op);
+        opened[3]++;
+        mm_kv.push_back(op_tmx.op.matrix == MAT_K || op_tmx.op.matrix == MAT_V);
+        mm_tmx_done.push_back(1'b0);
+        mm_sink_done.push_back(1'b0);
+      end
+      if (op_nrm.valid && op_nrm.ready) begin
+        check_issue(op_nrm.op);
+        seen_main.push_back(op_nrm.op);
+        opened[0]++;
+      end
+      if (op_att.valid && op_att.ready) begin
+        check_issue(op_att.op);
+        seen_main.push_back(op_att.op);
+        opened[2]++;
+      end
+      if (op_head.valid && op_head.ready) begin
+        check_issue(op_head.op);
+        seen_main.push_back(op_head.op);
+        opened[kind_class(op_head.op.kind)]++;
+      end
+
+      // Completion
+      if (op_wld.done && wld_done_op.kind != OP_MATMUL) closed[4]++;
+      if (op_nrm.done) closed[0]++;
+      if (op_att.done) closed[2]++;
+      if (op_head.done) closed[kind_class(head_done_op.kind)]++;
+      if (op_tmx.done) begin
+        mm_tmx_done[mm_tmx_next-mm_base] = 1'b1;
+        mm_tmx_next++;
+      end
+      if (sink_kv.last_done || sink_ffn.last_done) begin
+        for (int i = 0; i < mm_kv.size(); i++) begin
+          if (!mm_sink_done[i] && mm_kv[i] && sink_kv.last_done) begin
+            mm_sink_done[i] = 1'b1;
+            break;
+          end
+        end
+        for (int i = 0; i < mm_kv.size(); i++) begin
+          if (!mm_sink_done[i] && !mm_kv[i] && sink_ffn.last_done) begin
+            mm_sink_done[i] = 1'b1;
+            break;
+          end
+        end
+      end
+      while (mm_kv.size() != 0 && mm_tmx_done[0] && mm_sink_done[0]) begin
+        void'(mm_kv.pop_front());
+        void'(mm_tmx_done.pop_front());
+        void'(mm_sink_done.pop_front());
+        mm_base++;
+        closed[3]++;
+      end
+
+      open_total += opened[0] + opened[1] + opened[2] + opened[3] + opened[4];
+      open_total -= closed[0] + closed[1] + closed[2] + closed[3] + closed[4];
+      open_embed += opened[1] - closed[1];
+      open_attend += opened[2] - closed[2];
+      open_matmul += opened[3] - closed[3];
+      open_table += opened[4] - closed[4];
+    end
+  end
+
+  // Every cycle: busy shows on the job counter strobe
+  always_ff @(posedge clk) begin
+    if (rst_n && perf.job_active != ring.busy) $fatal(1, "job_active differs from busy");
+  end
+
+  // Expected operations, from the job loop
+  op_t want_main[$];
+  int want_generated;
+  int want_scored;
+  int want_tokens[$];
+
+  function automatic op_t op_plain(input op_kind_e kind);
+    op_t op;
+    op = '0;
+    op.kind = kind;
+    return op;
+  endfunction
+
+  task automatic want_prefill(input int rows, input int layers, input int first_head,
+                              input int window[$], input int unsigned logits, input int vocab,
+                              input int unsigned first_row_addr);
+    op_t op;
+    int  block;
+    for (int r = 0; r < rows; r++) begin
+      op = op_plain(OP_EMBED);
+      op.row = POS_W'(r);
+      op.token = TOKEN_W'(window[r]);
+      want_main.push_back(op);
+    end
+    for (int l = 0; l < layers; l++) begin
+      for (int set = 0; set < 2; set++) begin
+        op = op_plain(OP_TBL_NORM);
+        op.norm_sel = NORM_SEL_W'(2 * l + set);
+        op.wsel = 1'(set);
+        want_main.push_back(op);
+      end
+      for (int b = 0; b < rows; b += BLOCK_MAX) begin
+        block = (rows - b < BLOCK_MAX) ? rows - b : BLOCK_MAX;
+        op = op_plain(OP_NORM);
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        want_main.push_back(op);
+        for (int m = 1; m <= 2; m++) begin
+          op = op_plain(OP_MATMUL);
+          op.layer = LAYER_W'(l);
+          op.matrix = matrix_e'(m);
+          op.row = POS_W'(b);
+          op.count = BCOUNT_W'(block);
+          want_main.push_back(op);
+        end
+      end
+      for (int b = 0; b < rows; b += ATT_BLOCK_MAX) begin
+        block = (rows - b < ATT_BLOCK_MAX) ? rows - b : ATT_BLOCK_MAX;
+        op = op_plain(OP_NORM);
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        want_main.push_back(op);
+        op = op_plain(OP_MATMUL);
+        op.layer = LAYER_W'(l);
+        op.matrix = MAT_Q;
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        want_main.push_back(op);
+        for (int i = 0; i < block; i++) begin
+          op = op_plain(OP_ATTEND);
+          op.row = POS_W'(b + i);
+          op.slot = SLOT_W'(i);
+          want_main.push_back(op);
+        end
+        op = op_plain(OP_A8);
+        op.count = BCOUNT_W'(block);
+        op.src = VREG_A;
+        op.codes = CREG_CODEBUF;
+        want_main.push_back(op);
+        op = op_plain(OP_MATMUL);
+        op.layer = LAYER_W'(l);
+        op.matrix = MAT_O;
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        want_main.push_back(op);
+      end
+      for (int b = 0; b < rows; b += FFN_ROWS) begin
+        block = (rows - b < FFN_ROWS) ? rows - b : FFN_ROWS;
+        op = op_plain(OP_NORM);
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        op.wsel = 1'b1;
+        want_main.push_back(op);
+        op = op_plain(OP_MATMUL);
+        op.layer = LAYER_W'(l);
+        op.matrix = MAT_GATE;
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        want_main.push_back(op);
+        op = op_plain(OP_A8);
+        op.count = BCOUNT_W'(block);
+        op.src = VREG_F;
+        op.codes = CREG_FCODES;
+        want_main.push_back(op);
+        op = op_plain(OP_MATMUL);
+        op.layer = LAYER_W'(l);
+        op.matrix = MAT_DOWN;
+        op.row = POS_W'(b);
+        op.count = BCOUNT_W'(block);
+        op.codes = CREG_FCODES;
+        want_main.push_back(op);
+      end
+    end
+    op = op_plain(OP_TBL_NORM);
+    op.norm_sel = NORM_SEL_W'(2 * layers);
+    want_main.push_back(op);
+    for (int r = first_head; r < rows; r++) begin
+      op = op_plain(OP_NORM);
+      op.row = POS_W'(r);
+      op.count = BCOUNT_W'(1);
+      want_main.push_back(op);
+      op = op_plain(OP_HEAD);
+      op.addr = logits + 4 * (first_row_addr + r - first_head) * vocab;
+      want_main.push_back(op);
+    end
+  endtask
+
+  task automatic want_job(input desc_t d, input int prompt_tokens[$]);
+    int seq[$];
+    int window[$];
+    want_main.delete();
+    want_tokens.delete();
+    want_generated = 0;
+    want_scored = 0;
+    want_main.push_back(op_plain(OP_TBL_JOB));
+    seq = prompt_tokens;
+    if (d.mode == 0) begin
+      for (int k = 0; k < d.count; k++) begin
+        int n;
+        int rows;
+        int token;
+        n = d.prompt + k;
+        rows = (n < d.window) ? n : d.window;
+        window.delete();
+        for (int i = n - rows; i < n; i++) window.push_back(seq[i]);
+        want_prefill(rows, d.layers, rows - 1, window, d.logits, d.vocab, k);
+        token = head_list[k];
+        seq.push_back(token);
+        want_tokens.push_back(token);
+        want_generated++;
+        if (token == EOS_TOKEN) break;
+      end
+    end else begin
+      int last;
+      int stop;
+      last = d.prompt - 1;
+      stop = 0;
+      while (stop < last) begin
+        int new_end;
+        int start;
+        new_end = stop + ((stop == 0) ? d.window : d.window / 2);
+        if (new_end > last) new_end = last;
+        start = (new_end - d.window > 0) ? new_end - d.window : 0;
+        window.delete();
+        for (int i = start; i < new_end; i++) window.push_back(seq[i]);
+        want_prefill(new_end - start, d.layers, stop - start, window, d.logits, d.vocab, stop);
+        want_scored += new_end - stop;
+        stop = new_end;
+      end
+    end
+  endtask
+
+  // Section addresses at the table load
+  desc_t cur;
+  bit job_checked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || count_clear) job_checked <= 1'b0;
+    if (rst_n && op_wld.valid && op_wld.ready && op_wld.op.kind == OP_TBL_JOB) begin
+      longint d;
+      longint layer_bytes;
+      longint trit;
+      longint alpha;
+      longint emb;
+      longint scale;
+      longint norm;
+      longint cosine;
+      longint sine;
+      longint exp_table;
+      d = 32 * cur.heads;
+      layer_bytes = (4 * d * d + 3 * d * cur.ffn) / 4;
+      trit = cur.image + 8;
+      alpha = trit + cur.layers * layer_bytes;
+      emb = alpha + 28 * cur.layers;
+      scale = emb + cur.vocab * d;
+      norm = scale + 4 * cur.vocab;
+      cosine = norm + 2 * d * (2 * cur.layers + 1);
+      sine = cosine + 64 * cur.p_rope;
+      exp_table = sine + 64 * cur.p_rope;
+      if (job.job.d != DIM_W'(d) || job.job.f != FDIM_W'(cur.ffn) ||
+          job.job.v != VOCAB_W'(cur.vocab) || job.job.c != COUNT_W'(cur.window) ||
+          job.job.layers != 5'(cur.layers) || job.job.heads != 5'(cur.heads) ||
+          job.job.p_rope != COUNT_W'(cur.p_rope) || job.job.mode != mode_e'(cur.mode) ||
+          job.job.layer_bytes != 32'(layer_bytes) || job.job.trit_base != 32'(trit) ||
+          job.job.alpha_base != 32'(alpha) || job.job.emb_base != 32'(emb) ||
+          job.job.scale_base != 32'(scale) || job.job.norm_base != 32'(norm) ||
+          job.job.cos_base != 32'(cosine) || job.job.sin_base != 32'(sine) ||
+          job.job.exp_base != 32'(exp_table) || job.job.sig_base != 32'(exp_table + 4100) ||
+          job.job.tokens_base != cur.tokens || job.job.logits_base != cur.logits ||
+          job.job.kv_base != cur.kv || job.job.rand_base != cur.random)
+        $fatal(1, "job shape or section address mismatch");
+      job_checked <= 1'b1;
+    end
+  end
+
+  // Ring control
+  int tail;
+
+  task automatic tick(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  desc_t base_desc;
+
+  function automatic desc_t make_desc(input int mode, input int window, input int prompt,
+                                      input int count, input int layers, input int heads,
+                                      input int ffn, input int vocab);
+    desc_t d;
+    d.mode = mode;
+    d.kv_en = 0;
+    d.layers = layers;
+    d.heads = heads;
+    d.ffn = ffn;
+    d.vocab = vocab;
+    d.window = window;
+    d.p_rope = window;
+    d.prompt = prompt;
+    d.count = count;
+    d.image = 32'h0100_0000;
+    d.tokens = 32'h0020_0000 + 32'(16 * $urandom_range(7, 0));
+    d.logits = 32'h0030_0000;
+    d.kv = 32'h0040_0000;
+    d.random = 32'h0050_0000;
+    return d;
+  endfunction
+
+  task automatic write_desc(input int slot, input desc_t d);
+    int unsigned a;
+    a = RING_BASE + 64 * slot;
+    put_word(a + 0, 32'(d.mode) | (32'(d.kv_en) << 8));
+    put_word(a + 4, 32'(d.layers) | (32'(d.heads) << 8) | (32'(d.ffn) << 16));
+    put_word(a + 8, 32'(d.vocab) | (32'(d.window) << 16));
+    put_word(a + 12, 32'(d.p_rope));
+    put_word(a + 16, 32'(d.prompt) | (32'(d.count) << 16));
+    put_word(a + 20, d.image);
+    put_word(a + 24, d.tokens);
+    put_word(a + 28, d.logits);
+    put_word(a + 32, d.kv);
+    put_word(a + 36, d.random);
+    put_word(a + 40, 32'hdead_beef);
+    put_word(a + 44, 32'hdead_beef);
+    for (int i = 48; i < 64; i++) mem[a+i] = 8'hee;
+  endtask
+
+  // Prompt tokens below the vocabulary, with a guard pattern after them
+  task automatic write_tokens(input desc_t d, output int tokens[$]);
+    tokens.delete();
+    for (int i = 0; i < d.prompt; i++) begin
+      tokens.push_back($urandom_range(d.vocab - 1, 0));
+      put_token(d.tokens + 2 * i, tokens[i]);
+    end
+    for (int i = 2 * d.prompt; i < 2 * (d.prompt + d.count) + 32; i++) mem[d.tokens+i] = 8'ha5;
+  endtask
+
+  task automatic post(input desc_t d);
+    write_desc(tail, d);
+    cur = d;
+    @(negedge clk);
+    count_clear = 1'b1;
+    @(negedge clk);
+    count_clear = 1'b0;
+    tail = (tail + 1) % RING_SIZE;
+    ring.tail = 16'(tail);
+  endtask
+
+  task automatic wait_done(output completion_t done, input longint limit);
+    longint start;
+    start = cycle;
+    while (completed == completions_read) begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "no completion after %0d cycles", limit);
+    end
+    done = completions[completions_read];
+    completions_read++;
+    tick(2);
+  endtask
+
+  task automatic expect_status(input int slot, input completion_t done, input int code,
+                               input int unsigned detail, input bit ring_err, input int generated,
+                               input int scored, input bit written);
+    int unsigned a;
+    a = RING_BASE + 64 * slot;
+    if (done.code != code || done.detail != detail || done.ring_err != ring_err)
+      $fatal(
+          1,
+          "completion code %0d detail %h ring_err %0b, want %0d %h %0b",
+          done.code,
+          done.detail,
+          done.ring_err,
+          code,
+          detail,
+          ring_err
+      );
+    if (written) begin
+      if (mem_word(
+              a + 48
+          ) != 32'(code) || mem_word(
+              a + 60
+          ) != detail || (generated >= 0 && mem_word(
+              a + 52
+          ) != 32'(generated)) || (scored >= 0 && mem_word(
+              a + 56
+          ) != 32'(scored)))
+        $fatal(
+            1,
+            "status block %h %h %h %h, want %0d %0d %0d %h",
+            mem_word(
+                a + 48
+            ),
+            mem_word(
+                a + 52
+            ),
+            mem_word(
+                a + 56
+            ),
+            mem_word(
+                a + 60
+            ),
+            code,
+            generated,
+            scored,
+            detail
+        );
+    end
+    checks++;
+  endtask
+
+  task automatic expect_ops(input bit whole);
+    op_t want_wld[$];
+    foreach (want_main[i]) begin
+      if (want_main[i].kind == OP_MATMUL || want_main[i].kind == OP_TBL_JOB ||
+          want_main[i].kind == OP_TBL_NORM)
+        want_wld.push_back(want_main[i]);
+    end
+    if (whole && seen_main.size() != want_main.size())
+      $fatal(1, "saw %0d operations, want %0d", seen_main.size(), want_main.size());
+    if (seen_main.size() > want_main.size()) $fatal(1, "more operations than the job loop");
+    foreach (seen_main[i]) begin
+      if (seen_main[i] != want_main[i])
+        $fatal(
+            1,
+            "operation %0d is %s %h, want %s %h",
+            i,
+            seen_main[i].kind.name(),
+            seen_main[i],
+            want_main[i].kind.name(),
+            want_main[i]
+        );
+    end
+    if (seen_wld.size() > want_wld.size()) $fatal(1, "more loader operations than the job loop");
+    if (whole && seen_wld.size() != want_wld.size()) $fatal(1, "loader operations missing");
+    foreach (seen_wld[i]) begin
+      if (seen_wld[i] != want_wld[i]) $fatal(1, "loader operation %0d differs", i);
+    end
+    checks++;
+  endtask
+
+  task automatic expect_tokens(input desc_t d, input int generated);
+    for (int i = 0; i < generated; i++) begin
+      int unsigned a;
+      a = d.tokens + 2 * (d.prompt + i);
+      if ({mem_byte(a + 1), mem_byte(a)} != 16'(want_tokens[i]))
+        $fatal(
+            1,
+            "token %0d in memory is %h, want %h",
+            d.prompt + i,
+            {
+              mem_byte(a + 1), mem_byte(a)
+            },
+            want_tokens[i]
+        );
+    end
+    for (int i = 2 * (d.prompt + generated); i < 2 * (d.prompt + d.count) + 32; i++) begin
+      if (mem_byte(d.tokens + i) != 8'ha5) $fatal(1, "token write touched byte %0d", i);
+    end
+    checks++;
+  endtask
+
+  // A job that must end with OK, checked op by op
+  task automatic run_good(input desc_t d, input int heads[$]);
+    int tokens[$];
+    completion_t done;
+    int slot;
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = heads;
+    want_job(d, tokens);
+    post(d);
+    wait_done(done, 2_000_000);
+    expect_status(slot, done, CODE_OK, 0, 1'b0, want_generated, want_scored, 1'b1);
+    expect_ops(1'b1);
+    if (d.mode == 0) expect_tokens(d, want_generated);
+    if (!job_checked) $fatal(1, "section addresses not checked");
+    if (first_rd_addr != RING_BASE + 64 * slot || first_rd_words != 12)
+      $fatal(1, "descriptor read at %h for %0d words", first_rd_addr, first_rd_words);
+    $display("job slot %0d mode %0d P %0d N %0d C %0d: %0d ops, generated %0d scored %0d", slot,
+             d.mode, d.prompt, d.count, d.window, seen_main.size(), want_generated, want_scored);
+  endtask
+
+  task automatic run_bad(input desc_t d, input string what);
+    completion_t done;
+    int slot;
+    slot = tail;
+    want_main.delete();
+    post(d);
+    wait_done(done, 10_000);
+    expect_status(slot, done, CODE_BAD_DESCRIPTOR, 0, 1'b0, 0, 0, 1'b1);
+    if (seen_main.size() != 0 || seen_wld.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
+      $fatal(
+          1,
+          "%s: traffic beyond descriptor and status (%0d ops, %0d reads, %0d writes)",
+          what,
+          seen_main.size() + seen_wld.size(),
+          rd_reqs,
+          wr_reqs
+      );
+  endtask
+
+  function automatic int_list_t random_heads(input int count, input int vocab);
+    int_list_t heads;
+    for (int i = 0; i < count; i++) heads.push_back($urandom_range(vocab - 1, 3));
+    return heads;
+  endfunction
+
+  initial begin
+    desc_t d;
+    int_list_t heads;
+    completion_t done;
+    int slot;
+    int tokens[$];
+    longint abort_cycle;
+
+    void'($urandom(32'd20260));
+    checks = 0;
+    tail = 0;
+    completions_read = 0;
+    count_clear = 1'b0;
+    rst_n = 1'b0;
+    ring.enable = 1'b0;
+    ring.tail = '0;
+    ring.abort = 1'b0;
+    wld_fault_at = -1;
+    nrm_fault_at = -1;
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+    rd_err_code = CODE_AXI_SLVERR;
+    wr_err_code = CODE_AXI_DECERR;
+    tick(4);
+    rst_n = 1'b1;
+    tick(2);
+    @(negedge clk);
+    ring.enable = 1'b1;
+
+    // Greedy generation at C = 16, P below, at and above C
+    run_good(make_desc(0, 16, 5, 3, 2, 2, 64, 100), random_heads(3, 100));
+    run_good(make_desc(0, 16, 16, 4, 1, 1, 32, 64), random_heads(4, 64));
+    run_good(make_desc(0, 16, 21, 3, 1, 4, 48, 200), random_heads(3, 200));
+    run_good(make_desc(0, 16, 23, 2, 2, 1, 16, 64), random_heads(2, 64));
+
+    // T = 1, and a stop at EOS
+    run_good(make_desc(0, 16, 1, 2, 1, 1, 16, 64), random_heads(2, 64));
+    heads = random_heads(5, 64);
+    heads[2] = EOS_TOKEN;
+    run_good(make_desc(0, 16, 9, 5, 1, 1, 16, 64), heads);
+
+    // Several blocks per phase, and a window that wraps the buffer
+    run_good(make_desc(0, 128, 100, 1, 1, 4, 336, 256), random_heads(1, 256));
+    run_good(make_desc(0, 2, 3, 140, 1, 1, 16, 64), random_heads(140, 64));
+    run_good(make_desc(0, 16, 12, 140, 1, 1, 16, 64), random_heads(140, 64));
+
+    // Scoring
+    run_good(make_desc(2, 16, 40, 0, 1, 2, 32, 128), random_heads(40, 128));
+    run_good(make_desc(2, 16, 2, 0, 1, 1, 16, 64), random_heads(1, 64));
+    run_good(make_desc(2, 16, 17, 9, 2, 1, 16, 64), random_heads(16, 64));
+
+    // Descriptor checks
+    base_desc = make_desc(0, 16, 5, 3, 1, 1, 16, 64);
+    begin
+      desc_t b;
+      b = base_desc;
+      b.mode = 1;
+      run_bad(b, "sampled mode");
+      b = base_desc;
+      b.mode = 3;
+      run_bad(b, "mode 3");
+      b = base_desc;
+      b.mode = 130;
+      run_bad(b, "mode 130");
+      b = base_desc;
+      b.layers = 0;
+      run_bad(b, "L 0");
+      b = base_desc;
+      b.layers = 13;
+      run_bad(b, "L 13");
+      b = base_desc;
+      b.heads = 0;
+      run_bad(b, "H 0");
+      b = base_desc;
+      b.heads = 17;
+      run_bad(b, "H 17");
+      b = base_desc;
+      b.heads = H_CAP + 1;
+      run_bad(b, "H above capacity");
+      b = base_desc;
+      b.ffn = 0;
+      run_bad(b, "F 0");
+      b = base_desc;
+      b.ffn = 8;
+      run_bad(b, "F 8");
+      b = base_desc;
+      b.ffn = 24;
+      run_bad(b, "F not a multiple of 16");
+      b = base_desc;
+      b.ffn = 1392;
+      run_bad(b, "F 1392");
+      b = base_desc;
+      b.ffn = F_CAP + 16;
+      run_bad(b, "F above capacity");
+      b = base_desc;
+      b.vocab = 60;
+      run_bad(b, "V 60");
+      b = base_desc;
+      b.vocab = 66;
+      run_bad(b, "V not a multiple of 4");
+      b = base_desc;
+      b.vocab = 8196;
+      run_bad(b, "V 8196");
+      b = base_desc;
+      b.window = 0;
+      b.p_rope = 16;
+      run_bad(b, "C 0");
+      b = base_desc;
+      b.window = 3;
+      b.p_rope = 16;
+      run_bad(b, "C odd");
+      b = base_desc;
+      b.window = 258;
+      b.p_rope = 258;
+      run_bad(b, "C 258");
+      b = base_desc;
+      b.window = C_CAP + 2;
+      b.p_rope = C_CAP + 2;
+      run_bad(b, "C above capacity");
+      b = base_desc;
+      b.p_rope = 14;
+      run_bad(b, "P_ROPE below C");
+      b = base_desc;
+      b.p_rope = 258;
+      run_bad(b, "P_ROPE 258");
+      b = base_desc;
+      b.p_rope = P_ROPE_CAP + 1;
+      run_bad(b, "P_ROPE above capacity");
+      b = base_desc;
+      b.prompt = 0;
+      run_bad(b, "P 0");
+      b = base_desc;
+      b.count = 0;
+      run_bad(b, "N 0");
+      b = base_desc;
+      b.prompt = 65535;
+      b.count = 1;
+      run_bad(b, "P + N 65536");
+      b = base_desc;
+      b.prompt = 1000;
+      b.count = 65000;
+      run_bad(b, "P + N wraps");
+      b = base_desc;
+      b.mode = 2;
+      b.prompt = 1;
+      run_bad(b, "scoring P 1");
+      b = base_desc;
+      b.mode = 2;
+      b.prompt = 0;
+      run_bad(b, "scoring P 0");
+      b = base_desc;
+      b.image += 4;
+      run_bad(b, "IMAGE alignment");
+      b = base_desc;
+      b.tokens += 8;
+      run_bad(b, "TOKENS alignment");
+      b = base_desc;
+      b.logits += 2;
+      run_bad(b, "LOGITS alignment");
+      b = base_desc;
+      b.kv += 1;
+      run_bad(b, "KV alignment");
+      b = base_desc;
+      b.random += 12;
+      run_bad(b, "RAND alignment");
+    end
+    $display("descriptor checks done");
+
+    // Boundaries that pass: scoring ignores N, P_ROPE above C
+    d = make_desc(2, 4, 3, 65535, 1, 1, 16, 64);
+    d.p_rope = 100;
+    run_good(d, random_heads(2, 64));
+
+    // Bad token inside the window of a generation job
+    d = make_desc(0, 16, 21, 3, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    put_token(d.tokens + 2 * 3, 64);
+    put_token(d.tokens + 2 * 9, 70);
+    head_list = random_heads(3, 64);
+    want_job(d, tokens);
+    post(d);
+    wait_done(done, 100_000);
+    expect_status(slot, done, CODE_BAD_TOKEN, 9, 1'b0, 0, 0, 1'b1);
+    expect_ops(1'b0);
+    if (seen_main.size() != 1) $fatal(1, "operations after a bad token");
+    $display("bad token in a generation window");
+
+    // Bad token that first shows in the second scoring window
+    d = make_desc(2, 16, 30, 0, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    put_token(d.tokens + 2 * 20, 16'hffff);
+    head_list = random_heads(30, 64);
+    want_job(d, tokens);
+    post(d);
+    wait_done(done, 200_000);
+    expect_status(slot, done, CODE_BAD_TOKEN, 20, 1'b0, 0, 16, 1'b1);
+    expect_ops(1'b0);
+    $display("bad token in a later scoring window");
+
+    // Loader fault in the middle of the second step
+    d = make_desc(0, 16, 6, 4, 2, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(4, 64);
+    want_job(d, tokens);
+    wld_fault_at = wld_accepted + 40;
+    post(d);
+    wait_done(done, 200_000);
+    expect_status(slot, done, CODE_BAD_TRIT, 32'h0305_0011, 1'b0, token_writes_ok, 0, 1'b1);
+    expect_ops(1'b0);
+    if (token_writes_ok == 0 || token_writes_ok >= 4 || flushes != 1)
+      $fatal(1, "loader fault: %0d tokens written, %0d flushes", token_writes_ok, flushes);
+    wld_fault_at = -1;
+    $display("loader fault after %0d tokens", token_writes_ok);
+
+    // Norm unit fault, then a clean job
+    d = make_desc(2, 16, 20, 0, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    want_job(d, tokens);
+    nrm_fault_at = nrm_accepted + 3;
+    post(d);
+    wait_done(done, 200_000);
+    expect_status(slot, done, CODE_AXI_DECERR, 32'h7770, 1'b0, 0, 0, 1'b1);
+    expect_ops(1'b0);
+    nrm_fault_at = -1;
+    run_good(make_desc(0, 16, 7, 2, 1, 1, 16, 64), random_heads(2, 64));
+
+    // Read error on the window tokens
+    d = make_desc(0, 16, 40, 2, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(2, 64);
+    want_job(d, tokens);
+    rd_err_lo   = d.tokens + 2 * 30;
+    rd_err_hi   = d.tokens + 2 * 31;
+    rd_err_code = CODE_AXI_SLVERR;
+    post(d);
+    wait_done(done, 100_000);
+    expect_status(slot, done, CODE_AXI_SLVERR, (d.tokens + 60) & ~32'hf, 1'b0, 0, 0, 1'b1);
+    expect_ops(1'b0);
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    $display("read error on the window tokens");
+
+    // Write error on the second generated token
+    d = make_desc(0, 16, 7, 3, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(3, 64);
+    want_job(d, tokens);
+    wr_err_lo   = d.tokens + 16;
+    wr_err_hi   = d.tokens + 17;
+    wr_err_code = CODE_AXI_DECERR;
+    post(d);
+    wait_done(done, 100_000);
+    expect_status(slot, done, CODE_AXI_DECERR, d.tokens + 16, 1'b0, 1, 0, 1'b1);
+    expect_ops(1'b0);
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+    $display("write error on a token");
+
+    // Descriptor read error, then the ring goes on
+    d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
+    slot = tail;
+    rd_err_lo = RING_BASE + 64 * slot + 20;
+    rd_err_hi = RING_BASE + 64 * slot + 24;
+    rd_err_code = CODE_AXI_DECERR;
+    want_main.delete();
+    post(d);
+    wait_done(done, 10_000);
+    expect_status(slot, done, CODE_AXI_DECERR, RING_BASE + 64 * slot, 1'b1, 0, 0, 1'b1);
+    if (seen_main.size() != 0 || wr_reqs != 1) $fatal(1, "traffic after a descriptor error");
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    run_good(make_desc(0, 16, 3, 1, 1, 1, 16, 64), random_heads(1, 64));
+    $display("descriptor read error");
+
+    // Status write error: the job's own code with the ring error flag
+    d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(1, 64);
+    want_job(d, tokens);
+    wr_err_lo = RING_BASE + 64 * slot + 48;
+    wr_err_hi = RING_BASE + 64 * slot + 64;
+    post(d);
+    wait_done(done, 100_000);
+    expect_status(slot, done, CODE_OK, 0, 1'b1, 1, 0, 1'b0);
+    expect_ops(1'b1);
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+    $display("status write error");
+
+    // Abort while idle does nothing
+    @(negedge clk);
+    ring.abort = 1'b1;
+    @(negedge clk);
+    ring.abort = 1'b0;
+    tick(50);
+    if (completed != completions_read || ring.busy) $fatal(1, "abort while idle started something");
+
+    // Abort in the middle of jobs, under traffic
+    for (int trial = 0; trial < 12; trial++) begin
+      d = make_desc(trial % 2 == 0 ? 0 : 2, 32, 100, 20, 2, 2, 64, 128);
+      slot = tail;
+      write_tokens(d, tokens);
+      head_list = random_heads(100, 128);
+      want_job(d, tokens);
+      post(d);
+      tick(200 + $urandom_range(6000, 0));
+      if (completed != completions_read) $fatal(1, "job ended before the abort");
+      @(negedge clk);
+      ring.abort  = 1'b1;
+      abort_cycle = cycle;
+      @(negedge clk);
+      ring.abort  = 1'b0;
+      ring.enable = 1'b0;
+      wait_done(done, ABORT_LIMIT);
+      if (done.cycle - abort_cycle > ABORT_LIMIT) $fatal(1, "abort took too long");
+      expect_status(slot, done, CODE_ABORTED, 0, 1'b0, -1, -1, 1'b1);
+      if (mem_word(
+              RING_BASE + 64 * slot + 52
+          ) > 32'(token_writes_ok) || mem_word(
+              RING_BASE + 64 * slot + 52
+          ) + 1 < 32'(token_writes_ok))
+        $fatal(
+            1,
+            "aborted job reports %0d tokens, %0d were written",
+            mem_word(
+                RING_BASE + 64 * slot + 52
+            ),
+            token_writes_ok
+        );
+      expect_ops(1'b0);
+      if (!dma_ctl.rd_idle || !dma_ctl.wr_idle) $fatal(1, "bus busy after an abort");
+      $display("abort after %0d ops, idle in %0d cycles", seen_main.size(),
+               done.cycle - abort_cycle);
+      @(negedge clk);
+      ring.enable = 1'b1;
+    end
+    run_good(make_desc(0, 16, 5, 2, 1, 1, 16, 64), random_heads(2, 64));
+
+    // Abort while the descriptor is fetched
+    d = make_desc(0, 16, 5, 2, 1, 1, 16, 64);
+    slot = tail;
+    want_main.delete();
+    post(d);
+    while (!ring.busy) @(negedge clk);
+    ring.abort = 1'b1;
+    @(negedge clk);
+    ring.abort = 1'b0;
+    wait_done(done, ABORT_LIMIT);
+    expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, 0, 1'b1);
+    if (seen_main.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
+      $fatal(1, "traffic after an abort during the descriptor fetch");
+    $display("abort during the descriptor fetch");
+
+    // KV_EN is taken and changes nothing
+    d = make_desc(0, 16, 6, 3, 1, 1, 16, 64);
+    d.kv_en = 1;
+    run_good(d, random_heads(3, 64));
+
+    if (checks == 0) $fatal(1, "no checks ran");
+    $display("%0d checks", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #40_000_000;
+    $fatal(1, "testbench timeout");
+  end
+
+endmodule

@@ -1,0 +1,367 @@
+// Job loop: generation steps or scoring windows around one prefill each.
+// The window's tokens live in a circular buffer. A window is read from the
+// sequence once (every window in scoring, the first step in generation) and
+// each generated token is appended to it after its one-beat write has been
+// answered. Token reads start on the 4-byte word below the first token, so an
+// odd start brings one extra leading token that we drop.
+module sn_cmd_job
+  import sn_pkg::*;
+#(
+    parameter int C_CAP = C_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic halt,
+    input logic clear,
+
+    // Job
+    input logic start,
+    input logic [SEQ_W-1:0] prompt,
+    input logic [SEQ_W-1:0] count,
+    input logic scoring_mode,
+    input logic [COUNT_W-1:0] window_cap,
+    input logic [VOCAB_W-1:0] vocab,
+    input logic [ADDR_W-1:0] tokens_base,
+    input logic [ADDR_W-1:0] logits_base,
+    output logic done,
+    output logic [SEQ_W-1:0] generated,
+    output logic [SEQ_W-1:0] scored,
+
+    // Shape
+    output logic shape_start,
+    input  logic shape_done,
+
+    // Layer sequencer
+    output logic run_valid,
+    output logic run_prefill,
+    output logic run_last_only,
+    output logic [COUNT_W-1:0] run_rows,
+    output logic [COUNT_W-1:0] run_head_first,
+    input logic run_done,
+    input logic tok_rd,
+    input logic [POS_W-1:0] tok_rd_row,
+    output logic tok_rd_valid,
+    output logic [TOKEN_W-1:0] tok_rd_token,
+    input logic head_done,
+    input logic [TOKEN_W-1:0] head_token,
+    output logic [ADDR_W-1:0] logit_addr,
+
+    // Token reads
+    output logic rd_req_valid,
+    input logic rd_req_ready,
+    output logic [ADDR_W-1:0] rd_req_addr,
+    output logic [DMA_WORDS_W-1:0] rd_req_words,
+    input logic rd_data_valid,
+    input logic [BEAT_W-1:0] rd_data,
+
+    // Token writes
+    output logic wr_req_valid,
+    input logic wr_req_ready,
+    output logic [ADDR_W-1:0] wr_req_addr,
+    output logic [DMA_BEATS_W-1:0] wr_req_beats,
+    output logic wr_data_valid,
+    input logic wr_data_ready,
+    output logic [BEAT_W-1:0] wr_data,
+    output logic [BEAT_BYTES-1:0] wr_strb,
+    output logic wr_data_last,
+    output logic wr_open,
+    input logic dma_wr_idle,
+    input logic dma_err,
+
+    // Bad token
+    output logic token_err,
+    output logic [SEQ_W-1:0] token_err_index
+);
+
+  localparam int AW = (C_CAP > 1) ? $clog2(C_CAP) : 1;
+  localparam int WRAP_W = AW + 1;
+  localparam int TOKEN_BITS = 16;
+  localparam int BEAT_TOKENS = BEAT_W / TOKEN_BITS;
+  localparam int BEAT_WORDS = BEAT_W / 32;
+  localparam int LANE_W = $clog2(BEAT_TOKENS);
+
+  typedef enum logic [4:0] {
+    J_IDLE,
+    J_SHAPE,
+    J_TABLES,
+    J_GEN_INIT,
+    J_GEN_ADDR,
+    J_SCORE_INIT,
+    J_SCORE_SPAN,
+    J_SCORE_END,
+    J_SCORE_START,
+    J_SCORE_ROWS,
+    J_FILL_INIT,
+    J_FILL_REQ,
+    J_FILL_DATA,
+    J_FILL_UNPACK,
+    J_RUN,
+    J_RUN_WAIT,
+    J_TOKEN_REQ,
+    J_TOKEN_DATA,
+    J_TOKEN_GAP,
+    J_TOKEN_WAIT,
+    J_TOKEN_DONE,
+    J_GEN_NEXT,
+    J_APPEND,
+    J_SCORE_NEXT,
+    J_BAD_TOKEN,
+    J_DONE
+  } state_e;
+
+  state_e state;
+  logic scoring;
+  logic [COUNT_W-1:0] window_size;
+
+  // Window
+  logic [COUNT_W-1:0] window_rows;
+  logic [AW-1:0] window_first;
+  logic [AW-1:0] append_slot;
+  logic [COUNT_W-1:0] head_first;
+
+  // Sequence positions
+  logic [SEQ_W-1:0] seq_end;
+  logic [SEQ_W-1:0] seq_last;
+  logic [SEQ_W:0] span_end;
+  logic [SEQ_W-1:0] new_end;
+  logic [SEQ_W-1:0] fill_first;
+  logic [ADDR_W-1:0] token_addr;
+  logic [TOKEN_W-1:0] token;
+
+  // Fill
+  logic [ADDR_W-1:0] fill_addr;
+  logic [SEQ_W-1:0] fill_index;
+  logic [COUNT_W:0] fill_left;
+  logic [COUNT_W-1:0] fill_words;
+  logic fill_drop;
+  logic [AW-1:0] fill_slot;
+  logic [BEAT_W-1:0] beat;
+  logic [LANE_W:0] beat_left;
+  logic [TOKEN_BITS-1:0] fill_token;
+  logic [2:0] req_words;
+
+  // Buffer ports
+  logic buf_we;
+  logic [AW-1:0] buf_waddr;
+  logic [TOKEN_W-1:0] buf_wdata;
+  logic buf_re;
+  logic [AW-1:0] buf_raddr;
+  logic [WRAP_W-1:0] read_sum;
+  logic read_stage;
+
+  function automatic logic [AW-1:0] wrap(input logic [WRAP_W-1:0] sum);
+    return (sum >= WRAP_W'(C_CAP)) ? AW'(sum - WRAP_W'(C_CAP)) : AW'(sum);
+  endfunction
+
+  sn_ram_tp #(
+      .WIDTH(TOKEN_W),
+      .DEPTH(C_CAP)
+  ) u_window (
+      .clk(clk),
+      .re(buf_re),
+      .raddr(buf_raddr),
+      .rdata(tok_rd_token),
+      .we(buf_we),
+      .waddr(buf_waddr),
+      .wdata(buf_wdata)
+  );
+
+  // Row to buffer slot, then the buffer read
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      read_stage   <= 1'b0;
+      tok_rd_valid <= 1'b0;
+    end else begin
+      read_stage   <= tok_rd;
+      tok_rd_valid <= read_stage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tok_rd) read_sum <= WRAP_W'(window_first) + WRAP_W'(tok_rd_row);
+  end
+
+  assign buf_re = read_stage;
+  assign buf_raddr = wrap(read_sum);
+
+  // Buffer writes: window fill or append
+  assign fill_token = beat[TOKEN_BITS-1:0];
+  assign buf_we = (state == J_APPEND) ||
+      ((state == J_FILL_UNPACK) && !fill_drop && (fill_token < TOKEN_BITS'(vocab)));
+  assign buf_waddr = (state == J_APPEND) ? append_slot : fill_slot;
+  assign buf_wdata = (state == J_APPEND) ? token : fill_token[TOKEN_W-1:0];
+
+  // Bad token
+  assign token_err = (state == J_FILL_UNPACK) && !fill_drop && (fill_token >= TOKEN_BITS'(vocab));
+  assign token_err_index = fill_index;
+
+  // Requests
+  assign shape_start = (state == J_IDLE) && start;
+  assign run_valid = (state == J_RUN) || ((state == J_SHAPE) && shape_done);
+  assign run_prefill = (state == J_RUN);
+  assign run_last_only = !scoring;
+  assign run_rows = window_rows;
+  assign run_head_first = head_first;
+  assign done = (state == J_DONE);
+
+  assign req_words = (fill_words >= COUNT_W'(BEAT_WORDS)) ? 3'(BEAT_WORDS) : 3'(fill_words);
+  assign rd_req_valid = (state == J_FILL_REQ) && !halt;
+  assign rd_req_addr = fill_addr;
+  assign rd_req_words = DMA_WORDS_W'(req_words);
+
+  assign wr_req_valid = (state == J_TOKEN_REQ) && !halt;
+  assign wr_req_addr = {token_addr[ADDR_W-1:4], 4'b0};
+  assign wr_req_beats = DMA_BEATS_W'(1);
+  assign wr_data_valid = (state == J_TOKEN_DATA);
+  assign wr_open = (state == J_TOKEN_DATA);
+  assign wr_data = BEAT_W'(token) << (TOKEN_BITS * token_addr[LANE_W:1]);
+  assign wr_strb = BEAT_BYTES'(2'b11) << (2 * token_addr[LANE_W:1]);
+  assign wr_data_last = 1'b1;
+
+  // A fault lets an accepted token write finish its data beat
+  always_ff @(posedge clk) begin
+    if (!rst_n || (halt && state != J_TOKEN_DATA)) begin
+      state <= J_IDLE;
+    end else if (halt) begin
+      if (wr_data_ready) state <= J_IDLE;
+    end else begin
+      case (state)
+        J_IDLE:   if (start) state <= J_SHAPE;
+        J_SHAPE:  if (shape_done) state <= J_TABLES;
+        J_TABLES: if (run_done) state <= scoring ? J_SCORE_INIT : J_GEN_INIT;
+
+        // Generation, first window
+        J_GEN_INIT: state <= J_GEN_ADDR;
+        J_GEN_ADDR: state <= J_FILL_INIT;
+
+        // Scoring windows
+        J_SCORE_INIT:  state <= J_SCORE_SPAN;
+        J_SCORE_SPAN:  state <= J_SCORE_END;
+        J_SCORE_END:   state <= J_SCORE_START;
+        J_SCORE_START: state <= J_SCORE_ROWS;
+        J_SCORE_ROWS:  state <= J_FILL_INIT;
+
+        // Window fill
+        J_FILL_INIT: state <= J_FILL_REQ;
+        J_FILL_REQ:  if (rd_req_ready) state <= J_FILL_DATA;
+        J_FILL_DATA: if (rd_data_valid) state <= J_FILL_UNPACK;
+        J_FILL_UNPACK:
+        if (token_err) begin
+          state <= J_BAD_TOKEN;
+        end else if (fill_left == 1) begin
+          state <= J_RUN;
+        end else if (beat_left == 1) begin
+          state <= J_FILL_REQ;
+        end
+
+        // Prefill and head rows
+        J_RUN: state <= J_RUN_WAIT;
+        J_RUN_WAIT: if (run_done) state <= scoring ? J_SCORE_NEXT : J_TOKEN_REQ;
+
+        // Token write
+        J_TOKEN_REQ: if (wr_req_ready) state <= J_TOKEN_DATA;
+        J_TOKEN_DATA: if (wr_data_ready) state <= J_TOKEN_GAP;
+        J_TOKEN_GAP: state <= J_TOKEN_WAIT;
+        J_TOKEN_WAIT: if (dma_wr_idle) state <= J_TOKEN_DONE;
+        J_TOKEN_DONE: if (!dma_err) state <= J_GEN_NEXT;
+        J_GEN_NEXT:
+        state <= (token == TOKEN_W'(EOS_TOKEN) || generated == count) ? J_DONE : J_APPEND;
+        J_APPEND: state <= J_RUN;
+
+        J_SCORE_NEXT: state <= (new_end == seq_last) ? J_DONE : J_SCORE_SPAN;
+        J_BAD_TOKEN: state <= J_BAD_TOKEN;
+        J_DONE: state <= J_IDLE;
+        default: state <= J_IDLE;
+      endcase
+    end
+  end
+
+  // Counts. A token counts once its write has been answered without an error,
+  // and we give the error one extra cycle to show up after wr_idle.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      generated <= '0;
+      scored <= '0;
+    end else begin
+      if (state == J_TOKEN_DONE && !dma_err && !halt) generated <= generated + 1'b1;
+      if (state == J_RUN_WAIT && head_done && scoring && !halt) scored <= scored + 1'b1;
+    end
+  end
+
+  // Loop datapath
+  always_ff @(posedge clk) begin
+    case (state)
+      J_SHAPE: scoring <= scoring_mode;
+      J_TABLES: begin
+        window_size  <= window_cap;
+        logit_addr   <= logits_base;
+        window_first <= '0;
+      end
+
+      J_GEN_INIT: window_rows <= (prompt >= SEQ_W'(window_size)) ? window_size : COUNT_W'(prompt);
+      J_GEN_ADDR: begin
+        fill_first <= prompt - SEQ_W'(window_rows);
+        token_addr <= tokens_base + ADDR_W'({prompt, 1'b0});
+      end
+
+      J_SCORE_INIT: begin
+        seq_end  <= '0;
+        seq_last <= prompt - 1'b1;
+      end
+      J_SCORE_SPAN:
+      span_end <= {1'b0, seq_end} +
+          ((seq_end == '0) ? (SEQ_W + 1)'(window_size) : (SEQ_W + 1)'(window_size[COUNT_W-1:1]));
+      J_SCORE_END: new_end <= (span_end > {1'b0, seq_last}) ? seq_last : span_end[SEQ_W-1:0];
+      J_SCORE_START:
+      fill_first <= (new_end > SEQ_W'(window_size)) ? new_end - SEQ_W'(window_size) : '0;
+      J_SCORE_ROWS: begin
+        window_rows <= COUNT_W'(new_end - fill_first);
+        head_first  <= COUNT_W'(seq_end - fill_first);
+      end
+
+      J_FILL_INIT: begin
+        fill_addr <= tokens_base + ADDR_W'({fill_first[SEQ_W-1:1], 2'b0});
+        fill_index <= {fill_first[SEQ_W-1:1], 1'b0};
+        fill_drop <= fill_first[0];
+        fill_left <= (COUNT_W + 1)'(window_rows) + (COUNT_W + 1)'(fill_first[0]);
+        fill_words <= COUNT_W'(((COUNT_W + 1)'(window_rows) + (COUNT_W + 1)'({fill_first[0], !fill_first[0]})) >> 1);
+        fill_slot <= '0;
+      end
+      J_FILL_REQ: if (rd_req_ready) fill_words <= fill_words - COUNT_W'(req_words);
+      J_FILL_DATA:
+      if (rd_data_valid) begin
+        beat <= rd_data;
+        beat_left <= (LANE_W + 1)'(BEAT_TOKENS);
+      end
+      J_FILL_UNPACK: begin
+        beat <= beat >> TOKEN_BITS;
+        beat_left <= beat_left - 1'b1;
+        fill_left <= fill_left - 1'b1;
+        fill_index <= fill_index + 1'b1;
+        fill_drop <= 1'b0;
+        if (buf_we) fill_slot <= fill_slot + 1'b1;
+        if (beat_left == 1) fill_addr <= fill_addr + ADDR_W'(BEAT_BYTES);
+      end
+
+      J_RUN_WAIT:
+      if (head_done) begin
+        token <= head_token;
+        logit_addr <= logit_addr + ADDR_W'({vocab, 2'b0});
+      end
+
+      J_GEN_NEXT: append_slot <= wrap(WRAP_W'(window_first) + WRAP_W'(window_rows));
+      J_APPEND: begin
+        token_addr <= token_addr + ADDR_W'(2);
+        if (window_rows == window_size) begin
+          window_first <= wrap(WRAP_W'(window_first) + 1'b1);
+        end else begin
+          window_rows <= window_rows + 1'b1;
+        end
+      end
+
+      J_SCORE_NEXT: seq_end <= new_end;
+      default: ;
+    endcase
+  end
+
+endmodule

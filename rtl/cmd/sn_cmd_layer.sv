@@ -1,0 +1,459 @@
+// Operation issue for one prefill of the window, or the job's table load.
+// Each state issues one operation of the job loop. An operation that reads
+// results of earlier ones waits until every issued operation has completed,
+// which we track with one pending count per unit and per epilogue sink.
+// Matmuls go to the loader without that wait so it can prefetch panels, and
+// consecutive embeds, attends and the K to V pair follow each other directly.
+module sn_cmd_layer
+  import sn_pkg::*;
+#(
+    parameter int FFN_ROWS = BLOCK_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic halt,
+
+    // Run request
+    input logic run_valid,
+    input logic run_prefill,
+    input logic run_last_only,
+    input logic [COUNT_W-1:0] run_rows,
+    input logic [COUNT_W-1:0] run_head_first,
+    input logic [LAYER_W:0] layers,
+    input logic [ADDR_W-1:0] logit_addr,
+    output logic run_done,
+
+    // Window tokens
+    output logic tok_rd,
+    output logic [POS_W-1:0] tok_rd_row,
+    input logic tok_rd_valid,
+    input logic [TOKEN_W-1:0] tok_rd_token,
+
+    // Head results
+    output logic head_done,
+    output logic [TOKEN_W-1:0] head_token,
+
+    // Operation issue, one op bus for every unit
+    output op_t op,
+    output logic wld_valid,
+    input logic wld_ready,
+    input logic wld_done,
+    output logic tmx_valid,
+    input logic tmx_ready,
+    input logic tmx_done,
+    output logic nrm_valid,
+    input logic nrm_ready,
+    input logic nrm_done,
+    output logic att_valid,
+    input logic att_ready,
+    input logic att_done,
+    output logic head_valid,
+    input logic head_ready,
+    input logic head_op_done,
+    input logic [TOKEN_W-1:0] head_data,
+    input logic sink_kv_done,
+    input logic sink_ffn_done
+);
+
+  localparam int PEND_W = COUNT_W + 1;
+  localparam int KV_ROWS = BLOCK_MAX;
+  localparam int ATT_ROWS = ATT_BLOCK_MAX;
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_TABLES,
+    S_TABLES_WAIT,
+    S_EMBED_READ,
+    S_EMBED_TOKEN,
+    S_EMBED,
+    S_NORMS_ATT,
+    S_NORMS_FFN,
+    S_BLOCK,
+    S_BLOCK_SIZE,
+    S_KV_NORM,
+    S_KV_K,
+    S_KV_V,
+    S_ATT_NORM,
+    S_ATT_Q,
+    S_ATT_ATTEND,
+    S_ATT_A8,
+    S_ATT_O,
+    S_FFN_NORM,
+    S_FFN_GATE,
+    S_FFN_A8,
+    S_FFN_DOWN,
+    S_BLOCK_NEXT,
+    S_FINAL_NORM,
+    S_HEAD_NORM,
+    S_HEAD,
+    S_HEAD_WAIT,
+    S_HEAD_NEXT
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PHASE_KV,
+    PHASE_ATT,
+    PHASE_FFN
+  } phase_e;
+
+  state_e state;
+  phase_e phase;
+  logic [LAYER_W-1:0] layer;
+  logic [COUNT_W-1:0] rows;
+  logic [COUNT_W-1:0] last_row;
+  logic [COUNT_W-1:0] head_first;
+  logic [COUNT_W-1:0] block_first;
+  logic [COUNT_W-1:0] remaining;
+  logic [BCOUNT_W-1:0] block_rows;
+  logic last_block;
+  logic [COUNT_W-1:0] row;
+  logic [SLOT_W-1:0] slot;
+  logic first;
+  logic [TOKEN_W-1:0] token;
+  logic wld_taken;
+  logic tmx_taken;
+
+  // Pending completions
+  logic [PEND_W-1:0] pend_wld;
+  logic [PEND_W-1:0] pend_tmx;
+  logic [PEND_W-1:0] pend_nrm;
+  logic [PEND_W-1:0] pend_att;
+  logic [PEND_W-1:0] pend_head;
+  logic [PEND_W-1:0] pend_kv;
+  logic [PEND_W-1:0] pend_ffn;
+  logic [PEND_W-1:0] pend_wld_next;
+  logic [PEND_W-1:0] pend_tmx_next;
+  logic [PEND_W-1:0] pend_nrm_next;
+  logic [PEND_W-1:0] pend_att_next;
+  logic [PEND_W-1:0] pend_head_next;
+  logic [PEND_W-1:0] pend_kv_next;
+  logic [PEND_W-1:0] pend_ffn_next;
+  logic all_idle;
+  logic vector_idle;
+
+  logic wld_take;
+  logic tmx_take;
+  logic nrm_take;
+  logic att_take;
+  logic head_take;
+  logic tmx_to_kv;
+  logic matmul_taken;
+  logic [COUNT_W-1:0] phase_rows;
+  logic last_layer;
+
+  assign wld_take = wld_valid && wld_ready;
+  assign tmx_take = tmx_valid && tmx_ready;
+  assign nrm_take = nrm_valid && nrm_ready;
+  assign att_take = att_valid && att_ready;
+  assign head_take = head_valid && head_ready;
+  assign tmx_to_kv = (op.matrix == MAT_K) || (op.matrix == MAT_V);
+  assign matmul_taken = (wld_taken || wld_take) && (tmx_taken || tmx_take);
+  assign last_layer = ({1'b0, layer} == layers - 1'b1);
+
+  always_comb begin
+    case (phase)
+      PHASE_KV:  phase_rows = COUNT_W'(KV_ROWS);
+      PHASE_ATT: phase_rows = COUNT_W'(ATT_ROWS);
+      default:   phase_rows = COUNT_W'(FFN_ROWS);
+    endcase
+  end
+
+  // Pending counts
+  assign pend_wld_next  = pend_wld + PEND_W'(wld_take) - PEND_W'(wld_done);
+  assign pend_tmx_next  = pend_tmx + PEND_W'(tmx_take) - PEND_W'(tmx_done);
+  assign pend_nrm_next  = pend_nrm + PEND_W'(nrm_take) - PEND_W'(nrm_done);
+  assign pend_att_next  = pend_att + PEND_W'(att_take) - PEND_W'(att_done);
+  assign pend_head_next = pend_head + PEND_W'(head_take) - PEND_W'(head_op_done);
+  assign pend_kv_next   = pend_kv + PEND_W'(tmx_take && tmx_to_kv) - PEND_W'(sink_kv_done);
+  assign pend_ffn_next  = pend_ffn + PEND_W'(tmx_take && !tmx_to_kv) - PEND_W'(sink_ffn_done);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      pend_wld <= '0;
+      pend_tmx <= '0;
+      pend_nrm <= '0;
+      pend_att <= '0;
+      pend_head <= '0;
+      pend_kv <= '0;
+      pend_ffn <= '0;
+      all_idle <= 1'b1;
+      vector_idle <= 1'b1;
+    end else begin
+      pend_wld <= pend_wld_next;
+      pend_tmx <= pend_tmx_next;
+      pend_nrm <= pend_nrm_next;
+      pend_att <= pend_att_next;
+      pend_head <= pend_head_next;
+      pend_kv <= pend_kv_next;
+      pend_ffn <= pend_ffn_next;
+      vector_idle <= (pend_nrm_next == '0) && (pend_att_next == '0) && (pend_head_next == '0);
+      all_idle <= (pend_nrm_next == '0) && (pend_att_next == '0) && (pend_head_next == '0) &&
+          (pend_wld_next == '0) && (pend_tmx_next == '0) && (pend_kv_next == '0) &&
+          (pend_ffn_next == '0);
+    end
+  end
+
+  // Operation of the current state
+  always_comb begin
+    op = '0;
+    op.layer = layer;
+    op.row = block_first[POS_W-1:0];
+    op.count = block_rows;
+    wld_valid = 1'b0;
+    tmx_valid = 1'b0;
+    nrm_valid = 1'b0;
+    att_valid = 1'b0;
+    head_valid = 1'b0;
+    case (state)
+      S_TABLES: begin
+        op = '0;
+        op.kind = OP_TBL_JOB;
+        wld_valid = all_idle;
+      end
+      S_EMBED: begin
+        op = '0;
+        op.kind = OP_EMBED;
+        op.row = row[POS_W-1:0];
+        op.token = token;
+        head_valid = all_idle || !first;
+      end
+      S_NORMS_ATT, S_NORMS_FFN, S_FINAL_NORM: begin
+        op = '0;
+        op.kind = OP_TBL_NORM;
+        op.norm_sel = (state == S_FINAL_NORM) ? NORM_SEL_W'({layers, 1'b0}) :
+            NORM_SEL_W'({layer, state == S_NORMS_FFN});
+        op.wsel = (state == S_NORMS_FFN);
+        wld_valid = all_idle || (state == S_NORMS_FFN);
+      end
+      S_KV_NORM, S_ATT_NORM, S_FFN_NORM: begin
+        op.layer  = '0;
+        op.kind   = OP_NORM;
+        op.wsel   = (state == S_FFN_NORM);
+        nrm_valid = all_idle;
+      end
+      S_KV_K, S_KV_V, S_ATT_Q, S_ATT_O, S_FFN_GATE, S_FFN_DOWN: begin
+        op.kind = OP_MATMUL;
+        case (state)
+          S_KV_K: op.matrix = MAT_K;
+          S_KV_V: op.matrix = MAT_V;
+          S_ATT_Q: op.matrix = MAT_Q;
+          S_ATT_O: op.matrix = MAT_O;
+          S_FFN_GATE: op.matrix = MAT_GATE;
+          default: op.matrix = MAT_DOWN;
+        endcase
+        op.codes  = (state == S_FFN_DOWN) ? CREG_FCODES : CREG_CODEBUF;
+        wld_valid = !wld_taken;
+        tmx_valid = !tmx_taken && vector_idle;
+      end
+      S_ATT_ATTEND: begin
+        op = '0;
+        op.kind = OP_ATTEND;
+        op.row = row[POS_W-1:0];
+        op.slot = slot;
+        att_valid = all_idle || !first;
+      end
+      S_ATT_A8, S_FFN_A8: begin
+        op.layer = '0;
+        op.row = '0;
+        op.kind = OP_A8;
+        op.src = (state == S_FFN_A8) ? VREG_F : VREG_A;
+        op.codes = (state == S_FFN_A8) ? CREG_FCODES : CREG_CODEBUF;
+        nrm_valid = all_idle;
+      end
+      S_HEAD_NORM: begin
+        op = '0;
+        op.kind = OP_NORM;
+        op.row = row[POS_W-1:0];
+        op.count = BCOUNT_W'(1);
+        nrm_valid = all_idle;
+      end
+      S_HEAD: begin
+        op = '0;
+        op.kind = OP_HEAD;
+        op.addr = logit_addr;
+        head_valid = all_idle;
+      end
+      default: op = '0;
+    endcase
+    if (halt) begin
+      wld_valid  = 1'b0;
+      tmx_valid  = 1'b0;
+      nrm_valid  = 1'b0;
+      att_valid  = 1'b0;
+      head_valid = 1'b0;
+    end
+  end
+
+  // Window tokens for the embeds
+  assign tok_rd = (state == S_EMBED_READ);
+  assign tok_rd_row = row[POS_W-1:0];
+
+  // Loop state
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      state <= S_IDLE;
+      phase <= PHASE_KV;
+      layer <= '0;
+      first <= 1'b0;
+      wld_taken <= 1'b0;
+      tmx_taken <= 1'b0;
+      run_done <= 1'b0;
+      head_done <= 1'b0;
+    end else begin
+      run_done  <= 1'b0;
+      head_done <= 1'b0;
+      case (state)
+        S_IDLE:
+        if (run_valid) begin
+          row   <= '0;
+          first <= 1'b1;
+          state <= run_prefill ? S_EMBED_READ : S_TABLES;
+        end
+        S_TABLES: if (wld_take) state <= S_TABLES_WAIT;
+        S_TABLES_WAIT:
+        if (all_idle) begin
+          run_done <= 1'b1;
+          state <= S_IDLE;
+        end
+
+        // Embed every window row
+        S_EMBED_READ: state <= S_EMBED_TOKEN;
+        S_EMBED_TOKEN:
+        if (tok_rd_valid) begin
+          token <= tok_rd_token;
+          state <= S_EMBED;
+        end
+        S_EMBED:
+        if (head_take) begin
+          first <= 1'b0;
+          row   <= row + 1'b1;
+          layer <= '0;
+          state <= (row == last_row) ? S_NORMS_ATT : S_EMBED_READ;
+        end
+
+        // Layer norms, then the three phases
+        S_NORMS_ATT: if (wld_take) state <= S_NORMS_FFN;
+        S_NORMS_FFN:
+        if (wld_take) begin
+          phase <= PHASE_KV;
+          block_first <= '0;
+          state <= S_BLOCK;
+        end
+        S_BLOCK: begin
+          remaining <= rows - block_first;
+          state <= S_BLOCK_SIZE;
+        end
+        S_BLOCK_SIZE: begin
+          last_block <= (remaining <= phase_rows);
+          block_rows <= (remaining <= phase_rows) ? BCOUNT_W'(remaining) : BCOUNT_W'(phase_rows);
+          wld_taken  <= 1'b0;
+          tmx_taken  <= 1'b0;
+          case (phase)
+            PHASE_KV:  state <= S_KV_NORM;
+            PHASE_ATT: state <= S_ATT_NORM;
+            default:   state <= S_FFN_NORM;
+          endcase
+        end
+
+        // KV phase
+        S_KV_NORM: if (nrm_take) state <= S_KV_K;
+        S_KV_K: begin
+          wld_taken <= wld_taken || wld_take;
+          tmx_taken <= tmx_taken || tmx_take;
+          if (matmul_taken) begin
+            wld_taken <= 1'b0;
+            tmx_taken <= 1'b0;
+            state <= S_KV_V;
+          end
+        end
+
+        // Attention phase
+        S_ATT_NORM: if (nrm_take) state <= S_ATT_Q;
+        S_ATT_ATTEND:
+        if (att_take) begin
+          first <= 1'b0;
+          row   <= row + 1'b1;
+          slot  <= slot + 1'b1;
+          if (BCOUNT_W'(slot) == block_rows - 1'b1) state <= S_ATT_A8;
+        end
+        S_ATT_A8:   if (nrm_take) state <= S_ATT_O;
+
+        // FFN phase
+        S_FFN_NORM: if (nrm_take) state <= S_FFN_GATE;
+        S_FFN_A8:   if (nrm_take) state <= S_FFN_DOWN;
+
+        // Matmuls that end a group
+        S_KV_V, S_ATT_Q, S_ATT_O, S_FFN_GATE, S_FFN_DOWN: begin
+          wld_taken <= wld_taken || wld_take;
+          tmx_taken <= tmx_taken || tmx_take;
+          if (matmul_taken) begin
+            wld_taken <= 1'b0;
+            tmx_taken <= 1'b0;
+            case (state)
+              S_ATT_Q: begin
+                row   <= block_first;
+                slot  <= '0;
+                first <= 1'b1;
+                state <= S_ATT_ATTEND;
+              end
+              S_FFN_GATE: state <= S_FFN_A8;
+              default: state <= S_BLOCK_NEXT;
+            endcase
+          end
+        end
+
+        S_BLOCK_NEXT: begin
+          block_first <= block_first + COUNT_W'(block_rows);
+          state <= S_BLOCK;
+          if (last_block) begin
+            block_first <= '0;
+            case (phase)
+              PHASE_KV:  phase <= PHASE_ATT;
+              PHASE_ATT: phase <= PHASE_FFN;
+              default: begin
+                phase <= PHASE_KV;
+                layer <= layer + 1'b1;
+                state <= last_layer ? S_FINAL_NORM : S_NORMS_ATT;
+              end
+            endcase
+          end
+        end
+
+        // Final norm and head rows
+        S_FINAL_NORM:
+        if (wld_take) begin
+          row   <= head_first;
+          state <= S_HEAD_NORM;
+        end
+        S_HEAD_NORM: if (nrm_take) state <= S_HEAD;
+        S_HEAD: if (head_take) state <= S_HEAD_WAIT;
+        S_HEAD_WAIT:
+        if (head_op_done) begin
+          head_done <= 1'b1;
+          head_token <= head_data;
+          state <= S_HEAD_NEXT;
+        end
+        S_HEAD_NEXT: begin
+          row <= row + 1'b1;
+          if (row == last_row) begin
+            run_done <= 1'b1;
+            state <= S_IDLE;
+          end else begin
+            state <= S_HEAD_NORM;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Run shape
+  always_ff @(posedge clk) begin
+    if (state == S_IDLE && run_valid) begin
+      rows <= run_rows;
+      last_row <= run_rows - 1'b1;
+      head_first <= run_last_only ? run_rows - 1'b1 : run_head_first;
+    end
+  end
+
+endmodule

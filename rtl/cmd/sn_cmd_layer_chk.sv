@@ -1,0 +1,102 @@
+// Assertions for sn_cmd_layer: issue handshakes and completion waits
+module sn_cmd_layer_chk
+  import sn_pkg::*;
+#(
+    parameter  int FFN_ROWS = BLOCK_MAX,
+    localparam int PEND_W   = COUNT_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic halt,
+    input op_t op,
+    input logic wld_valid,
+    input logic wld_ready,
+    input logic wld_done,
+    input logic tmx_valid,
+    input logic tmx_ready,
+    input logic tmx_done,
+    input logic nrm_valid,
+    input logic nrm_ready,
+    input logic nrm_done,
+    input logic att_valid,
+    input logic att_ready,
+    input logic att_done,
+    input logic head_valid,
+    input logic head_ready,
+    input logic head_op_done,
+    input logic sink_kv_done,
+    input logic sink_ffn_done,
+    input logic all_idle,
+    input logic [PEND_W-1:0] pend_wld,
+    input logic [PEND_W-1:0] pend_tmx,
+    input logic [PEND_W-1:0] pend_nrm,
+    input logic [PEND_W-1:0] pend_att,
+    input logic [PEND_W-1:0] pend_head,
+    input logic [PEND_W-1:0] pend_kv,
+    input logic [PEND_W-1:0] pend_ffn
+);
+
+  // Valid held with a stable op until taken
+  a_wld_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      (wld_valid && !wld_ready) |=> (wld_valid && $stable(
+      op
+  )));
+  a_tmx_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      (tmx_valid && !tmx_ready) |=> (tmx_valid && $stable(
+      op
+  )));
+  a_nrm_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      (nrm_valid && !nrm_ready) |=> (nrm_valid && $stable(
+      op
+  )));
+  a_att_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      (att_valid && !att_ready) |=> (att_valid && $stable(
+      op
+  )));
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      (head_valid && !head_ready) |=> (head_valid && $stable(
+      op
+  )));
+
+  // Nothing issued while a fault is handled
+  a_quiet_in_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt |-> !(wld_valid || tmx_valid || nrm_valid || att_valid || head_valid));
+
+  // One operation in flight on the op bus
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {tmx_valid, nrm_valid, att_valid, head_valid}
+  ));
+  a_tmx_matmul :
+  assert property (@(posedge clk) disable iff (!rst_n) tmx_valid |-> (op.kind == OP_MATMUL));
+
+  // Reads of earlier results wait for their completion
+  a_nrm_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) nrm_valid |-> all_idle);
+  a_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid && op.kind == OP_HEAD) |-> all_idle);
+  a_tmx_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tmx_valid |-> (pend_nrm == '0 && pend_att == '0 && pend_head == '0));
+  a_table_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wld_valid && op.kind == OP_TBL_JOB) |-> all_idle);
+
+  // Every completion matches an issued operation
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      !((wld_done && pend_wld == '0) || (tmx_done && pend_tmx == '0) ||
+        (nrm_done && pend_nrm == '0) || (att_done && pend_att == '0) ||
+        (head_op_done && pend_head == '0) || (sink_kv_done && pend_kv == '0) ||
+        (sink_ffn_done && pend_ffn == '0)));
+
+endmodule
+
+bind sn_cmd_layer sn_cmd_layer_chk #(.FFN_ROWS(FFN_ROWS)) u_sn_cmd_layer_chk (.*);

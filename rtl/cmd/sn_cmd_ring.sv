@@ -1,0 +1,292 @@
+// Ring walk: descriptor fetch and checks, then the status block and the
+// completion that advances the head.
+// A slot is taken when the ring is enabled and head differs from tail. The
+// status block goes out only once both bus directions are idle, so it lands
+// behind every data write of the job, and the completion waits for its own
+// write response.
+module sn_cmd_ring
+  import sn_pkg::*;
+#(
+    parameter int C_CAP = C_MAX,
+    parameter int H_CAP = H_MAX,
+    parameter int F_CAP = F_MAX,
+    parameter int P_ROPE_CAP = P_ROPE_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ring registers and completion
+    input logic ring_enable,
+    input logic [ADDR_W-1:6] ring_base,
+    input logic [15:0] ring_head,
+    input logic [15:0] ring_tail,
+    output logic busy,
+    output logic complete,
+    output code_e complete_code,
+    output logic [31:0] complete_detail,
+    output logic complete_ring_err,
+
+    // Descriptor read
+    output logic rd_req_valid,
+    input logic rd_req_ready,
+    output logic [ADDR_W-1:0] rd_req_addr,
+    output logic [DMA_WORDS_W-1:0] rd_req_words,
+    input logic rd_data_valid,
+    input logic [BEAT_W-1:0] rd_data,
+    input logic rd_data_last,
+
+    // Status write
+    output logic wr_req_valid,
+    input logic wr_req_ready,
+    output logic [ADDR_W-1:0] wr_req_addr,
+    output logic [DMA_BEATS_W-1:0] wr_req_beats,
+    output logic wr_data_valid,
+    input logic wr_data_ready,
+    output logic [BEAT_W-1:0] wr_data,
+    output logic [BEAT_BYTES-1:0] wr_strb,
+    output logic wr_data_last,
+
+    // Bus state
+    input logic dma_rd_idle,
+    input logic dma_wr_idle,
+    input logic dma_err,
+
+    // Fault collector
+    output logic arm,
+    output logic arm_bus,
+    output logic clear,
+    output logic fetching,
+    output logic [ADDR_W-1:0] slot_addr,
+    input logic fault,
+    input logic flush_pending,
+    input code_e fault_code,
+    input logic [31:0] fault_detail,
+    input logic fault_ring_err,
+
+    // Descriptor fields
+    output mode_e mode,
+    output logic kv_en,
+    output logic [LAYER_W:0] layers,
+    output logic [HEAD_W:0] heads,
+    output logic [FDIM_W-1:0] ffn,
+    output logic [VOCAB_W-1:0] vocab,
+    output logic [COUNT_W-1:0] window_cap,
+    output logic [COUNT_W-1:0] p_rope,
+    output logic [SEQ_W-1:0] prompt,
+    output logic [SEQ_W-1:0] count,
+    output logic [ADDR_W-1:0] image,
+    output logic [ADDR_W-1:0] tokens,
+    output logic [ADDR_W-1:0] logits,
+    output logic [ADDR_W-1:0] kv,
+    output logic [ADDR_W-1:0] random,
+
+    // Job
+    output logic job_start,
+    input logic job_done,
+    input logic [SEQ_W-1:0] generated,
+    input logic [SEQ_W-1:0] scored
+);
+
+  // Sampled generation is decoded but not built yet, so its descriptors
+  // end with BAD_DESCRIPTOR.
+  localparam bit SAMPLED_BUILT = 1'b0;
+  localparam int DESC_WORDS = 12;
+  localparam int DESC_BEATS = 3;
+  localparam int SETTLE = 4;
+  localparam int STATUS_OFFSET = 48;
+
+  typedef enum logic [3:0] {
+    R_IDLE,
+    R_ADDR,
+    R_FETCH_REQ,
+    R_FETCH_DATA,
+    R_FETCH_END,
+    R_CHECK,
+    R_DECIDE,
+    R_RUN,
+    R_DRAIN,
+    R_STATUS_REQ,
+    R_STATUS_DATA,
+    R_STATUS_GAP,
+    R_STATUS_WAIT,
+    R_COMPLETE,
+    R_GAP
+  } state_e;
+
+  state_e state;
+  logic [1:0] beat;
+  logic [DESC_BEATS-1:0][BEAT_W-1:0] desc;
+  logic [7:0] mode_raw;
+  logic [7:0] layers_raw;
+  logic [7:0] heads_raw;
+  logic [15:0] ffn_raw;
+  logic [15:0] vocab_raw;
+  logic [15:0] window_raw;
+  logic [15:0] p_rope_raw;
+  logic [SEQ_W:0] total;
+  logic [2:0] settle;
+  code_e code;
+  logic status_err;
+
+  // Checks
+  logic ok_mode;
+  logic ok_layers;
+  logic ok_heads;
+  logic ok_ffn;
+  logic ok_vocab;
+  logic ok_window;
+  logic ok_p_rope;
+  logic ok_prompt;
+  logic ok_addr;
+  logic desc_ok;
+
+  // Fields
+  assign mode_raw = desc[0][7:0];
+  assign kv_en = desc[0][8];
+  assign layers_raw = desc[0][39:32];
+  assign heads_raw = desc[0][47:40];
+  assign ffn_raw = desc[0][63:48];
+  assign vocab_raw = desc[0][79:64];
+  assign window_raw = desc[0][95:80];
+  assign p_rope_raw = desc[0][111:96];
+  assign prompt = desc[1][15:0];
+  assign count = desc[1][31:16];
+  assign image = desc[1][63:32];
+  assign tokens = desc[1][95:64];
+  assign logits = desc[1][127:96];
+  assign kv = desc[2][31:0];
+  assign random = desc[2][63:32];
+
+  assign mode = mode_e'(mode_raw[1:0]);
+  assign layers = (LAYER_W + 1)'(layers_raw);
+  assign heads = (HEAD_W + 1)'(heads_raw);
+  assign ffn = FDIM_W'(ffn_raw);
+  assign vocab = VOCAB_W'(vocab_raw);
+  assign window_cap = COUNT_W'(window_raw);
+  assign p_rope = COUNT_W'(p_rope_raw);
+
+  assign desc_ok = ok_mode && ok_layers && ok_heads && ok_ffn && ok_vocab && ok_window &&
+      ok_p_rope && ok_prompt && ok_addr;
+
+  always_ff @(posedge clk) begin
+    if (state == R_FETCH_END) begin
+      ok_mode <= (mode_raw == 8'(MODE_GREEDY)) || (mode_raw == 8'(MODE_SCORING)) ||
+          (SAMPLED_BUILT && (mode_raw == 8'(MODE_SAMPLED)));
+      ok_layers <= (layers_raw >= 8'd1) && (layers_raw <= 8'(L_MAX));
+      ok_heads <= (heads_raw >= 8'd1) && (heads_raw <= 8'(H_MAX)) && (heads_raw <= 8'(H_CAP));
+      ok_ffn <= (ffn_raw >= 16'd16) && (ffn_raw <= 16'(F_MAX)) && (ffn_raw[3:0] == '0) &&
+          (ffn_raw <= 16'(F_CAP));
+      ok_vocab <= (vocab_raw >= 16'd64) && (vocab_raw <= 16'(V_MAX)) && (vocab_raw[1:0] == '0);
+      ok_window <= (window_raw >= 16'd2) && (window_raw <= 16'(C_MAX)) &&
+          !window_raw[0] && (window_raw <= 16'(C_CAP));
+      ok_p_rope <= (p_rope_raw <= 16'(P_ROPE_MAX)) && (p_rope_raw <= 16'(P_ROPE_CAP));
+      ok_addr <= (image[3:0] == '0) && (tokens[3:0] == '0) && (logits[3:0] == '0) &&
+          (kv[3:0] == '0) && (random[3:0] == '0);
+      total <= {1'b0, prompt} + {1'b0, count};
+    end
+    if (state == R_CHECK) begin
+      ok_p_rope <= ok_p_rope && (p_rope_raw >= window_raw);
+      if (mode_raw == 8'(MODE_SCORING)) begin
+        ok_prompt <= (prompt >= 16'd2);
+      end else begin
+        ok_prompt <= (prompt != '0) && (count != '0) && !total[SEQ_W];
+      end
+    end
+  end
+
+  // Bus requests
+  assign fetching = (state == R_FETCH_REQ) || (state == R_FETCH_DATA);
+  assign rd_req_valid = (state == R_FETCH_REQ);
+  assign rd_req_addr = slot_addr;
+  assign rd_req_words = DMA_WORDS_W'(DESC_WORDS);
+
+  assign wr_req_valid = (state == R_STATUS_REQ);
+  assign wr_req_addr = {slot_addr[ADDR_W-1:6], 6'(STATUS_OFFSET)};
+  assign wr_req_beats = DMA_BEATS_W'(1);
+  assign wr_data_valid = (state == R_STATUS_DATA);
+  assign wr_data = {complete_detail, 16'b0, scored, 16'b0, generated, 24'b0, complete_code};
+  assign wr_strb = '1;
+  assign wr_data_last = 1'b1;
+
+  // Ring state
+  assign busy = (state != R_IDLE) && (state != R_GAP);
+  assign clear = (state == R_IDLE) && ring_enable && (ring_head != ring_tail);
+  assign arm = ((state == R_ADDR) || fetching || (state == R_FETCH_END) || (state == R_CHECK) ||
+      ((state == R_DECIDE) && desc_ok) || ((state == R_RUN) && !job_done));
+  assign arm_bus = arm || (state == R_DRAIN);
+  assign job_start = (state == R_DECIDE) && desc_ok && !fault;
+  assign complete = (state == R_COMPLETE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= R_IDLE;
+      code <= CODE_NONE;
+      status_err <= 1'b0;
+      complete_ring_err <= 1'b0;
+    end else begin
+      case (state)
+        R_IDLE:
+        if (clear) begin
+          status_err <= 1'b0;
+          state <= R_ADDR;
+        end
+        R_ADDR: state <= R_FETCH_REQ;
+        R_FETCH_REQ: if (rd_req_ready) state <= R_FETCH_DATA;
+        R_FETCH_DATA: if (rd_data_valid && rd_data_last) state <= R_FETCH_END;
+        R_FETCH_END: state <= fault ? R_DRAIN : R_CHECK;
+        R_CHECK: state <= R_DECIDE;
+        R_DECIDE: begin
+          code  <= CODE_BAD_DESCRIPTOR;
+          state <= (desc_ok && !fault) ? R_RUN : R_DRAIN;
+        end
+        R_RUN: begin
+          code <= CODE_OK;
+          if (job_done || fault) state <= R_DRAIN;
+        end
+        R_DRAIN: if (settle == '0 && dma_rd_idle && dma_wr_idle) state <= R_STATUS_REQ;
+        R_STATUS_REQ: if (wr_req_ready) state <= R_STATUS_DATA;
+        R_STATUS_DATA: if (wr_data_ready) state <= R_STATUS_GAP;
+        R_STATUS_GAP: state <= R_STATUS_WAIT;
+        R_STATUS_WAIT: if (dma_wr_idle) state <= R_COMPLETE;
+        R_COMPLETE: state <= R_GAP;
+        default: state <= R_IDLE;
+      endcase
+
+      if (state == R_STATUS_REQ || state == R_STATUS_DATA || state == R_STATUS_GAP ||
+          state == R_STATUS_WAIT) begin
+        status_err <= status_err || dma_err;
+      end
+      if (state == R_STATUS_WAIT) complete_ring_err <= fault_ring_err || status_err || dma_err;
+    end
+  end
+
+  // Drain settle time after a flush
+  always_ff @(posedge clk) begin
+    if (state != R_DRAIN || flush_pending) begin
+      settle <= 3'(SETTLE - 1);
+    end else if (settle != '0) begin
+      settle <= settle - 1'b1;
+    end
+  end
+
+  // Final code and detail. A bus error can still arrive while we drain the
+  // job's last writes, so we keep following the collector until the status
+  // beat goes out.
+  always_ff @(posedge clk) begin
+    if (state == R_DRAIN || state == R_STATUS_REQ) begin
+      complete_code   <= fault ? fault_code : code;
+      complete_detail <= fault ? fault_detail : '0;
+    end
+  end
+
+  // Slot address and descriptor capture
+  always_ff @(posedge clk) begin
+    if (state == R_ADDR) slot_addr <= {ring_base + (ADDR_W - 6)'(ring_head), 6'b0};
+    if (state == R_FETCH_REQ) beat <= '0;
+    if (state == R_FETCH_DATA && rd_data_valid) begin
+      if (beat < 2'(DESC_BEATS)) desc[beat] <= rd_data;
+      beat <= beat + 1'b1;
+    end
+  end
+
+endmodule
