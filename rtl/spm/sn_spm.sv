@@ -1,0 +1,515 @@
+// Scratchpad: the X prefix, H and A buffers, the code buffer and the K/V bank
+// with the F store laid over it. Each region takes at most one read and one
+// write per cycle, granted to its clients in fixed priority order. Every
+// read answers exactly three cycles after it is taken, and a write taken in
+// an earlier cycle is always seen, because reads forward from the banks'
+// write buffers.
+module sn_spm #(
+    parameter int C_CAP = sn_pkg::C_MAX,
+    parameter int H_CAP = sn_pkg::H_MAX,
+    parameter int F_CAP = sn_pkg::F_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    sn_job_if.unit job,
+    sn_op_if.unit  op,
+
+    sn_vec_rd_if.spm vec_rd_nrm,
+    sn_vec_rd_if.spm vec_rd_att,
+    sn_vec_rd_if.spm vec_rd_ffn,
+
+    sn_vec_wr_if.spm vec_wr_nrm,
+    sn_vec_wr_if.spm vec_wr_att,
+    sn_vec_wr_if.spm vec_wr_ffn,
+    sn_vec_wr_if.spm vec_wr_head,
+
+    sn_code_rd_if.spm code_rd_tmx,
+    sn_code_rd_if.spm code_rd_head,
+    sn_code_wr_if.spm code_wr_nrm,
+
+    sn_kv_wr_if.spm kv_wr,
+    sn_kv_rd_if.spm kv_rd,
+
+    sn_dma_rd_if.client dma_rd,
+    sn_dma_wr_if.client dma_wr,
+
+    sn_sink_if.sink sink
+);
+  import sn_pkg::*;
+
+  localparam int D_CAP = HEAD_DIM * H_CAP;
+  localparam int D_WORDS = D_CAP / LANES;
+  localparam int F_ROWS = ffn_block_rows(C_CAP, D_CAP, F_CAP);
+  localparam int VEC_BITS = LANES * ACT_W;
+  localparam int CODE_BITS = LANES * CODE_W;
+  localparam int SLICE_BITS = TILE_COLS * CODE_W;
+  localparam int LINE_BITS = ATT_LANES * CODE_W;
+  localparam int AMAX_BITS = ATT_HEADS * AMAX_W;
+  localparam int H_ROWS = 2;
+
+  typedef enum logic [2:0] {
+    ARRAY_X,
+    ARRAY_H,
+    ARRAY_A,
+    ARRAY_CODE,
+    ARRAY_KV
+  } array_e;
+
+  localparam int ARRAYS = 5;
+
+  // Readers in priority order
+  localparam int READERS = 6;
+  localparam int RD_NRM = 0;
+  localparam int RD_ATT = 1;
+  localparam int RD_FFN = 2;
+  localparam int RD_TMX = 3;
+  localparam int RD_HEAD = 4;
+  localparam int RD_KV = 5;
+
+  // Writers in priority order
+  localparam int WRITERS = 6;
+  localparam int WR_NRM = 0;
+  localparam int WR_ATT = 1;
+  localparam int WR_FFN = 2;
+  localparam int WR_HEAD = 3;
+  localparam int WR_CODE = 4;
+  localparam int WR_KV = 5;
+
+  function automatic array_e vec_array(input vreg_e region);
+    case (region)
+      VREG_X:  return ARRAY_X;
+      VREG_H:  return ARRAY_H;
+      VREG_A:  return ARRAY_A;
+      default: return ARRAY_KV;
+    endcase
+  endfunction
+
+  function automatic array_e code_array(input creg_e region);
+    return (region == CREG_CODEBUF) ? ARRAY_CODE : ARRAY_KV;
+  endfunction
+
+  // Spill and fill are not built yet. The operation port never takes an
+  // operation and the bus clients stay idle, so nothing completes early.
+  assign op.ready = 1'b0;
+  assign op.done = 1'b0;
+  assign op.done_data = '0;
+  assign op.fault = 1'b0;
+  assign op.fault_code = CODE_NONE;
+  assign op.fault_data = '0;
+  assign dma_rd.req_valid = 1'b0;
+  assign dma_rd.req_addr = '0;
+  assign dma_rd.req_words = '0;
+  assign dma_wr.req_valid = 1'b0;
+  assign dma_wr.req_addr = '0;
+  assign dma_wr.req_beats = '0;
+  assign dma_wr.data_valid = 1'b0;
+  assign dma_wr.data = '0;
+  assign dma_wr.strb = '0;
+  assign dma_wr.data_last = 1'b0;
+
+  // Read requests
+  logic [READERS-1:0] rd_valid;
+  logic [READERS-1:0] rd_ready;
+  logic [READERS-1:0] rd_fire;
+  array_e [READERS-1:0] rd_target;
+  logic [READERS-1:0][POS_W-1:0] rd_row;
+  logic [READERS-1:0][VWORD_W-1:0] rd_index;
+
+  assign rd_valid[RD_NRM] = vec_rd_nrm.req_valid;
+  assign rd_target[RD_NRM] = vec_array(vec_rd_nrm.req_region);
+  assign rd_row[RD_NRM] = vec_rd_nrm.req_row;
+  assign rd_index[RD_NRM] = vec_rd_nrm.req_word;
+
+  assign rd_valid[RD_ATT] = vec_rd_att.req_valid;
+  assign rd_target[RD_ATT] = vec_array(vec_rd_att.req_region);
+  assign rd_row[RD_ATT] = vec_rd_att.req_row;
+  assign rd_index[RD_ATT] = vec_rd_att.req_word;
+
+  assign rd_valid[RD_FFN] = vec_rd_ffn.req_valid;
+  assign rd_target[RD_FFN] = vec_array(vec_rd_ffn.req_region);
+  assign rd_row[RD_FFN] = vec_rd_ffn.req_row;
+  assign rd_index[RD_FFN] = vec_rd_ffn.req_word;
+
+  assign rd_valid[RD_TMX] = code_rd_tmx.req_valid;
+  assign rd_target[RD_TMX] = code_array(code_rd_tmx.req_region);
+  assign rd_row[RD_TMX] = POS_W'(code_rd_tmx.req_slot);
+  assign rd_index[RD_TMX] = VWORD_W'(code_rd_tmx.req_slice);
+
+  assign rd_valid[RD_HEAD] = code_rd_head.req_valid;
+  assign rd_target[RD_HEAD] = code_array(code_rd_head.req_region);
+  assign rd_row[RD_HEAD] = POS_W'(code_rd_head.req_slot);
+  assign rd_index[RD_HEAD] = VWORD_W'(code_rd_head.req_slice);
+
+  assign rd_valid[RD_KV] = kv_rd.req_valid;
+  assign rd_target[RD_KV] = ARRAY_KV;
+  assign rd_row[RD_KV] = kv_rd.req_pos;
+  assign rd_index[RD_KV] = VWORD_W'(kv_rd.req_group);
+
+  // Write requests
+  logic [WRITERS-1:0] wr_valid;
+  logic [WRITERS-1:0] wr_ready;
+  logic [WRITERS-1:0] wr_fire;
+  array_e [WRITERS-1:0] wr_target;
+  logic [WRITERS-1:0][POS_W-1:0] wr_row;
+  logic [WRITERS-1:0][VWORD_W-1:0] wr_index;
+  logic [WRITERS-1:0][VEC_BITS-1:0] wr_data;
+
+  assign wr_valid[WR_NRM] = vec_wr_nrm.valid;
+  assign wr_target[WR_NRM] = vec_array(vec_wr_nrm.region);
+  assign wr_row[WR_NRM] = vec_wr_nrm.row;
+  assign wr_index[WR_NRM] = vec_wr_nrm.word;
+  assign wr_data[WR_NRM] = vec_wr_nrm.data;
+
+  assign wr_valid[WR_ATT] = vec_wr_att.valid;
+  assign wr_target[WR_ATT] = vec_array(vec_wr_att.region);
+  assign wr_row[WR_ATT] = vec_wr_att.row;
+  assign wr_index[WR_ATT] = vec_wr_att.word;
+  assign wr_data[WR_ATT] = vec_wr_att.data;
+
+  assign wr_valid[WR_FFN] = vec_wr_ffn.valid;
+  assign wr_target[WR_FFN] = vec_array(vec_wr_ffn.region);
+  assign wr_row[WR_FFN] = vec_wr_ffn.row;
+  assign wr_index[WR_FFN] = vec_wr_ffn.word;
+  assign wr_data[WR_FFN] = vec_wr_ffn.data;
+
+  assign wr_valid[WR_HEAD] = vec_wr_head.valid;
+  assign wr_target[WR_HEAD] = vec_array(vec_wr_head.region);
+  assign wr_row[WR_HEAD] = vec_wr_head.row;
+  assign wr_index[WR_HEAD] = vec_wr_head.word;
+  assign wr_data[WR_HEAD] = vec_wr_head.data;
+
+  assign wr_valid[WR_CODE] = code_wr_nrm.valid;
+  assign wr_target[WR_CODE] = code_array(code_wr_nrm.region);
+  assign wr_row[WR_CODE] = POS_W'(code_wr_nrm.slot);
+  assign wr_index[WR_CODE] = code_wr_nrm.word;
+  assign wr_data[WR_CODE] = VEC_BITS'(code_wr_nrm.code);
+
+  logic kv_amax_valid;
+
+  // A K/V beat is addressed by its 8-code word within the position, and
+  // the head maximum is written with word 0.
+  assign wr_valid[WR_KV] = kv_wr.valid;
+  assign wr_target[WR_KV] = ARRAY_KV;
+  assign wr_row[WR_KV] = kv_wr.pos;
+  assign wr_index[WR_KV] = VWORD_W'({kv_wr.head, kv_wr.word});
+  assign wr_data[WR_KV] = VEC_BITS'(kv_wr.code);
+  assign kv_amax_valid = (kv_wr.word == 2'd0);
+
+  // Arbitration, one read and one write per region and cycle
+  logic [ARRAYS-1:0] array_room;
+  logic [ARRAYS-1:0] rd_taken;
+  logic [ARRAYS-1:0] wr_taken;
+  logic [ARRAYS-1:0] array_rd_req;
+  logic [ARRAYS-1:0] array_wr_req;
+  logic [ARRAYS-1:0][READERS-1:0] array_rd_sel;
+  logic [ARRAYS-1:0][WRITERS-1:0] array_wr_sel;
+
+  always_comb begin
+    rd_taken = '0;
+    array_rd_sel = '0;
+    for (int port = 0; port < READERS; port++) begin
+      rd_ready[port] = rst_n && array_room[rd_target[port]] && !rd_taken[rd_target[port]];
+      rd_fire[port]  = rd_valid[port] && rd_ready[port];
+      if (rd_fire[port]) begin
+        array_rd_sel[rd_target[port]][port] = 1'b1;
+      end
+      if (rd_valid[port]) begin
+        rd_taken[rd_target[port]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_taken = '0;
+    array_wr_sel = '0;
+    for (int port = 0; port < WRITERS; port++) begin
+      wr_ready[port] = rst_n && array_room[wr_target[port]] && !wr_taken[wr_target[port]];
+      wr_fire[port]  = wr_valid[port] && wr_ready[port];
+      if (wr_fire[port]) begin
+        array_wr_sel[wr_target[port]][port] = 1'b1;
+      end
+      if (wr_valid[port]) begin
+        wr_taken[wr_target[port]] = 1'b1;
+      end
+    end
+  end
+
+  assign vec_rd_nrm.req_ready = rd_ready[RD_NRM];
+  assign vec_rd_att.req_ready = rd_ready[RD_ATT];
+  assign vec_rd_ffn.req_ready = rd_ready[RD_FFN];
+  assign code_rd_tmx.req_ready = rd_ready[RD_TMX];
+  assign code_rd_head.req_ready = rd_ready[RD_HEAD];
+  assign kv_rd.req_ready = rd_ready[RD_KV];
+
+  assign vec_wr_nrm.ready = wr_ready[WR_NRM];
+  assign vec_wr_att.ready = wr_ready[WR_ATT];
+  assign vec_wr_ffn.ready = wr_ready[WR_FFN];
+  assign vec_wr_head.ready = wr_ready[WR_HEAD];
+  assign code_wr_nrm.ready = wr_ready[WR_CODE];
+  assign kv_wr.ready = wr_ready[WR_KV];
+
+  // Granted request of each region
+  logic [ARRAYS-1:0][POS_W-1:0] array_rd_row;
+  logic [ARRAYS-1:0][VWORD_W-1:0] array_rd_index;
+  logic [ARRAYS-1:0][POS_W-1:0] array_wr_row;
+  logic [ARRAYS-1:0][VWORD_W-1:0] array_wr_index;
+  logic [ARRAYS-1:0][VEC_BITS-1:0] array_wr_data;
+
+  always_comb begin
+    for (int array = 0; array < ARRAYS; array++) begin
+      array_rd_req[array]   = |array_rd_sel[array];
+      array_rd_row[array]   = '0;
+      array_rd_index[array] = '0;
+      for (int port = 0; port < READERS; port++) begin
+        if (array_rd_sel[array][port]) begin
+          array_rd_row[array]   = rd_row[port];
+          array_rd_index[array] = rd_index[port];
+        end
+      end
+
+      array_wr_req[array]   = |array_wr_sel[array];
+      array_wr_row[array]   = '0;
+      array_wr_index[array] = '0;
+      array_wr_data[array]  = '0;
+      for (int port = 0; port < WRITERS; port++) begin
+        if (array_wr_sel[array][port]) begin
+          array_wr_row[array]   = wr_row[port];
+          array_wr_index[array] = wr_index[port];
+          array_wr_data[array]  = wr_data[port];
+        end
+      end
+    end
+  end
+
+  // Vector regions
+  logic [VEC_BITS-1:0] x_data;
+  logic [VEC_BITS-1:0] h_data;
+  logic [VEC_BITS-1:0] a_data;
+
+  sn_spm_vec #(
+      .ROWS (C_CAP),
+      .WORDS(D_WORDS)
+  ) u_x (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(array_rd_req[ARRAY_X]),
+      .rd_row(array_rd_row[ARRAY_X]),
+      .rd_word(array_rd_index[ARRAY_X]),
+      .rd_data(x_data),
+      .wr_req(array_wr_req[ARRAY_X]),
+      .wr_row(array_wr_row[ARRAY_X]),
+      .wr_word(array_wr_index[ARRAY_X]),
+      .wr_data(array_wr_data[ARRAY_X]),
+      .room(array_room[ARRAY_X])
+  );
+
+  sn_spm_vec #(
+      .ROWS (H_ROWS),
+      .WORDS(D_WORDS)
+  ) u_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(array_rd_req[ARRAY_H]),
+      .rd_row(array_rd_row[ARRAY_H]),
+      .rd_word(array_rd_index[ARRAY_H]),
+      .rd_data(h_data),
+      .wr_req(array_wr_req[ARRAY_H]),
+      .wr_row(array_wr_row[ARRAY_H]),
+      .wr_word(array_wr_index[ARRAY_H]),
+      .wr_data(array_wr_data[ARRAY_H]),
+      .room(array_room[ARRAY_H])
+  );
+
+  sn_spm_vec #(
+      .ROWS (ATT_BLOCK_MAX),
+      .WORDS(D_WORDS)
+  ) u_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(array_rd_req[ARRAY_A]),
+      .rd_row(array_rd_row[ARRAY_A]),
+      .rd_word(array_rd_index[ARRAY_A]),
+      .rd_data(a_data),
+      .wr_req(array_wr_req[ARRAY_A]),
+      .wr_row(array_wr_row[ARRAY_A]),
+      .wr_word(array_wr_index[ARRAY_A]),
+      .wr_data(array_wr_data[ARRAY_A]),
+      .room(array_room[ARRAY_A])
+  );
+
+  // Code buffer
+  logic [SLICE_BITS-1:0] code_data;
+  logic [AMAX_W-1:0] code_amax;
+
+  sn_spm_code #(
+      .H_CAP(H_CAP)
+  ) u_code (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(array_rd_req[ARRAY_CODE]),
+      .rd_slot(SLOT_W'(array_rd_row[ARRAY_CODE])),
+      .rd_slice(SLICE_W'(array_rd_index[ARRAY_CODE])),
+      .rd_code(code_data),
+      .rd_amax(code_amax),
+      .wr_req(array_wr_req[ARRAY_CODE]),
+      .wr_slot(SLOT_W'(array_wr_row[ARRAY_CODE])),
+      .wr_word(array_wr_index[ARRAY_CODE]),
+      .wr_code(CODE_BITS'(array_wr_data[ARRAY_CODE])),
+      .wr_amax_valid(code_wr_nrm.amax_valid),
+      .wr_amax(code_wr_nrm.amax),
+      .room(array_room[ARRAY_CODE])
+  );
+
+  // K/V bank and F store
+  logic [LINE_BITS-1:0] kv_data;
+  logic [AMAX_BITS-1:0] kv_amax;
+
+  logic kv_write;
+
+  assign kv_write = array_wr_sel[ARRAY_KV][WR_KV];
+
+  sn_spm_kv #(
+      .C_CAP (C_CAP),
+      .H_CAP (H_CAP),
+      .F_CAP (F_CAP),
+      .F_ROWS(F_ROWS)
+  ) u_kv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(array_rd_req[ARRAY_KV]),
+      .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
+      .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
+      .rd_is_v(kv_rd.req_is_v),
+      .rd_row(array_rd_row[ARRAY_KV]),
+      .rd_index(array_rd_index[ARRAY_KV]),
+      .rd_data(kv_data),
+      .rd_amax(kv_amax),
+      .wr_req(array_wr_req[ARRAY_KV]),
+      .wr_kv(kv_write),
+      .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
+      .wr_is_v(kv_wr.is_v),
+      .wr_row(array_wr_row[ARRAY_KV]),
+      .wr_index(array_wr_index[ARRAY_KV]),
+      .wr_data(array_wr_data[ARRAY_KV]),
+      .wr_amax_valid(kv_write ? kv_amax_valid : code_wr_nrm.amax_valid),
+      .wr_amax(kv_write ? kv_wr.amax : code_wr_nrm.amax),
+      .room(array_room[ARRAY_KV])
+  );
+
+  // Response pipeline: stage 1 reads the banks, stage 2 has their data
+  logic   [READERS-1:0] rsp_stage1;
+  logic   [READERS-1:0] rsp_stage2;
+  logic   [READERS-1:0] rsp_valid;
+  array_e [READERS-1:0] rsp_target1;
+  array_e [READERS-1:0] rsp_target2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_stage1 <= '0;
+      rsp_stage2 <= '0;
+      rsp_valid  <= '0;
+    end else begin
+      rsp_stage1 <= rd_fire;
+      rsp_stage2 <= rsp_stage1;
+      rsp_valid  <= rsp_stage2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp_target1 <= rd_target;
+    rsp_target2 <= rsp_target1;
+  end
+
+  function automatic logic [VEC_BITS-1:0] vec_result(
+      input array_e target, input logic [VEC_BITS-1:0] x, input logic [VEC_BITS-1:0] h,
+      input logic [VEC_BITS-1:0] a, input logic [VEC_BITS-1:0] f);
+    case (target)
+      ARRAY_X: return x;
+      ARRAY_H: return h;
+      ARRAY_A: return a;
+      default: return f;
+    endcase
+  endfunction
+
+  logic [VEC_BITS-1:0] rsp_nrm_data;
+  logic [VEC_BITS-1:0] rsp_att_data;
+  logic [VEC_BITS-1:0] rsp_ffn_data;
+  logic [SLICE_BITS-1:0] rsp_tmx_code;
+  logic [SLICE_BITS-1:0] rsp_head_code;
+  logic [AMAX_W-1:0] rsp_tmx_amax;
+  logic [AMAX_W-1:0] rsp_head_amax;
+  logic [LINE_BITS-1:0] rsp_kv_code;
+  logic [AMAX_BITS-1:0] rsp_kv_amax;
+
+  always_ff @(posedge clk) begin
+    if (rsp_stage2[RD_NRM]) begin
+      rsp_nrm_data <=
+          vec_result(rsp_target2[RD_NRM], x_data, h_data, a_data, kv_data[VEC_BITS-1:0]);
+    end
+    if (rsp_stage2[RD_ATT]) begin
+      rsp_att_data <=
+          vec_result(rsp_target2[RD_ATT], x_data, h_data, a_data, kv_data[VEC_BITS-1:0]);
+    end
+    if (rsp_stage2[RD_FFN]) begin
+      rsp_ffn_data <=
+          vec_result(rsp_target2[RD_FFN], x_data, h_data, a_data, kv_data[VEC_BITS-1:0]);
+    end
+    if (rsp_stage2[RD_TMX]) begin
+      if (rsp_target2[RD_TMX] == ARRAY_CODE) begin
+        rsp_tmx_code <= code_data;
+        rsp_tmx_amax <= code_amax;
+      end else begin
+        rsp_tmx_code <= kv_data[SLICE_BITS-1:0];
+        rsp_tmx_amax <= kv_amax[AMAX_W-1:0];
+      end
+    end
+    if (rsp_stage2[RD_HEAD]) begin
+      if (rsp_target2[RD_HEAD] == ARRAY_CODE) begin
+        rsp_head_code <= code_data;
+        rsp_head_amax <= code_amax;
+      end else begin
+        rsp_head_code <= kv_data[SLICE_BITS-1:0];
+        rsp_head_amax <= kv_amax[AMAX_W-1:0];
+      end
+    end
+    if (rsp_stage2[RD_KV]) begin
+      rsp_kv_code <= kv_data;
+      rsp_kv_amax <= kv_amax;
+    end
+  end
+
+  assign vec_rd_nrm.rsp_valid = rsp_valid[RD_NRM];
+  assign vec_rd_nrm.rsp_data = rsp_nrm_data;
+  assign vec_rd_att.rsp_valid = rsp_valid[RD_ATT];
+  assign vec_rd_att.rsp_data = rsp_att_data;
+  assign vec_rd_ffn.rsp_valid = rsp_valid[RD_FFN];
+  assign vec_rd_ffn.rsp_data = rsp_ffn_data;
+  assign code_rd_tmx.rsp_valid = rsp_valid[RD_TMX];
+  assign code_rd_tmx.rsp_code = rsp_tmx_code;
+  assign code_rd_tmx.rsp_amax = rsp_tmx_amax;
+  assign code_rd_head.rsp_valid = rsp_valid[RD_HEAD];
+  assign code_rd_head.rsp_code = rsp_head_code;
+  assign code_rd_head.rsp_amax = rsp_head_amax;
+  assign kv_rd.rsp_valid = rsp_valid[RD_KV];
+  assign kv_rd.rsp_code = rsp_kv_code;
+  assign kv_rd.rsp_amax = rsp_kv_amax;
+
+  // K/V sink: the last beat is in its bank buffer one cycle after it is
+  // taken, and the pulse follows one cycle later.
+  logic last_taken;
+  logic last_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_taken   <= 1'b0;
+      last_written <= 1'b0;
+    end else begin
+      last_taken   <= wr_fire[WR_KV] && kv_wr.last;
+      last_written <= last_taken;
+    end
+  end
+
+  assign sink.last_done = last_written;
+
+endmodule

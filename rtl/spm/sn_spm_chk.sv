@@ -1,0 +1,174 @@
+// Assertions for sn_spm: request ranges, fixed response latency and
+// write-then-read ordering on the vector regions
+module sn_spm_chk #(
+    parameter int C_CAP = sn_pkg::C_MAX,
+    parameter int H_CAP = sn_pkg::H_MAX,
+    parameter int F_CAP = sn_pkg::F_MAX,
+    localparam int READERS = 6,
+    localparam int WRITERS = 6,
+    localparam int VEC_BITS = sn_pkg::LANES * sn_pkg::ACT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [READERS-1:0] rd_fire,
+    input logic [READERS-1:0][2:0] rd_target,
+    input logic [READERS-1:0][sn_pkg::POS_W-1:0] rd_row,
+    input logic [READERS-1:0][sn_pkg::VWORD_W-1:0] rd_index,
+    input logic [READERS-1:0] rsp_valid,
+
+    input logic [WRITERS-1:0] wr_fire,
+    input logic [WRITERS-1:0][2:0] wr_target,
+    input logic [WRITERS-1:0][sn_pkg::POS_W-1:0] wr_row,
+    input logic [WRITERS-1:0][sn_pkg::VWORD_W-1:0] wr_index,
+    input logic [WRITERS-1:0][VEC_BITS-1:0] wr_data,
+
+    input logic [VEC_BITS-1:0] rsp_nrm_data,
+    input logic [VEC_BITS-1:0] rsp_att_data,
+    input logic [VEC_BITS-1:0] rsp_ffn_data
+);
+  import sn_pkg::*;
+
+  localparam int D_CAP = HEAD_DIM * H_CAP;
+  localparam int D_WORDS = D_CAP / LANES;
+  localparam int F_ROWS = ffn_block_rows(C_CAP, D_CAP, F_CAP);
+  localparam int F_WORDS = F_CAP / LANES;
+  localparam int F_SLICES = (F_CAP + TILE_COLS - 1) / TILE_COLS;
+  localparam int LATENCY = 3;
+  localparam int VEC_READERS = 3;
+  localparam int VEC_WRITERS = 4;
+  localparam int CODE_WRITER = 4;
+  localparam int KV_WRITER = 5;
+
+  // Region codes as in sn_spm
+  localparam logic [2:0] TARGET_X = 3'd0;
+  localparam logic [2:0] TARGET_H = 3'd1;
+  localparam logic [2:0] TARGET_A = 3'd2;
+  localparam logic [2:0] TARGET_CODE = 3'd3;
+
+  function automatic logic vec_in_range(input logic [2:0] target, input int row, input int word);
+    case (target)
+      TARGET_X: return (row < C_CAP) && (word < D_WORDS);
+      TARGET_H: return (row < 2) && (word < D_WORDS);
+      TARGET_A: return (row < ATT_BLOCK_MAX) && (word < D_WORDS);
+      default:  return (row < F_ROWS) && (word < F_WORDS);
+    endcase
+  endfunction
+
+  // Request ranges
+  logic [READERS-1:0] rd_in_range;
+  logic [WRITERS-1:0] wr_in_range;
+
+  always_comb begin
+    for (int port = 0; port < READERS; port++) begin
+      if (port < VEC_READERS) begin
+        rd_in_range[port] = vec_in_range(rd_target[port], int'(rd_row[port]), int'(rd_index[port]));
+      end else if (port < READERS - 1) begin
+        rd_in_range[port] = (rd_target[port] == TARGET_CODE) ?
+            (int'(rd_row[port]) < BLOCK_MAX) && (int'(rd_index[port]) < H_CAP) :
+            (int'(rd_row[port]) < F_ROWS) && (int'(rd_index[port]) < F_SLICES);
+      end else begin
+        rd_in_range[port] = (int'(rd_row[port]) < C_CAP) &&
+            (int'(rd_index[port]) < H_CAP / ATT_HEADS);
+      end
+    end
+    for (int port = 0; port < WRITERS; port++) begin
+      if (port < VEC_WRITERS) begin
+        wr_in_range[port] = vec_in_range(wr_target[port], int'(wr_row[port]), int'(wr_index[port]));
+      end else if (port == CODE_WRITER) begin
+        wr_in_range[port] = (wr_target[port] == TARGET_CODE) ?
+            (int'(wr_row[port]) < BLOCK_MAX) && (int'(wr_index[port]) < D_WORDS) :
+            (int'(wr_row[port]) < F_ROWS) && (int'(wr_index[port]) < F_WORDS);
+      end else begin
+        wr_in_range[port] = (int'(wr_row[port]) < C_CAP) && (int'(wr_index[port]) < D_WORDS);
+      end
+    end
+  end
+
+  for (genvar port = 0; port < READERS; port++) begin : g_reader
+    a_rd_range :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_fire[port] |-> rd_in_range[port]);
+
+    a_rsp_follows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_fire[port] |-> ##LATENCY rsp_valid[port]);
+
+    a_rsp_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] |-> $past(
+        rd_fire[port], LATENCY
+    ));
+  end
+
+  for (genvar port = 0; port < WRITERS; port++) begin : g_writer
+    a_wr_range :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_fire[port] |-> wr_in_range[port]);
+  end
+
+  // Last vector write, forgotten when codes may land over the F store
+  logic last_valid;
+  logic [2:0] last_target;
+  logic [POS_W-1:0] last_row;
+  logic [VWORD_W-1:0] last_index;
+  logic [VEC_BITS-1:0] last_data;
+  logic vec_write;
+  int vec_writer;
+
+  always_comb begin
+    vec_write  = 1'b0;
+    vec_writer = 0;
+    for (int port = VEC_WRITERS - 1; port >= 0; port--) begin
+      if (wr_fire[port]) begin
+        vec_write  = 1'b1;
+        vec_writer = port;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || wr_fire[CODE_WRITER] || wr_fire[KV_WRITER]) begin
+      last_valid <= 1'b0;
+    end else if (vec_write) begin
+      last_valid <= 1'b1;
+      last_target <= wr_target[vec_writer];
+      last_row <= wr_row[vec_writer];
+      last_index <= wr_index[vec_writer];
+      last_data <= wr_data[vec_writer];
+    end
+  end
+
+  // A read of that word must return the written data
+  logic [VEC_READERS-1:0][LATENCY-1:0] expect_valid;
+  logic [VEC_READERS-1:0][LATENCY-1:0][VEC_BITS-1:0] expect_data;
+  logic [VEC_READERS-1:0][VEC_BITS-1:0] rsp_data;
+
+  assign rsp_data[0] = rsp_nrm_data;
+  assign rsp_data[1] = rsp_att_data;
+  assign rsp_data[2] = rsp_ffn_data;
+
+  for (genvar port = 0; port < VEC_READERS; port++) begin : g_order
+    logic match;
+
+    assign match = last_valid && !vec_write && (rd_target[port] == last_target) &&
+        (rd_row[port] == last_row) && (rd_index[port] == last_index);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        expect_valid[port] <= '0;
+      end else begin
+        expect_valid[port] <= {expect_valid[port][LATENCY-2:0], rd_fire[port] && match};
+      end
+      expect_data[port] <= {expect_data[port][LATENCY-2:0], last_data};
+    end
+
+    a_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        expect_valid[port][LATENCY-1] |-> (rsp_data[port] == expect_data[port][LATENCY-1]));
+  end
+
+endmodule
+
+bind sn_spm sn_spm_chk #(
+    .C_CAP(C_CAP),
+    .H_CAP(H_CAP),
+    .F_CAP(F_CAP)
+) u_sn_spm_chk (.*);
