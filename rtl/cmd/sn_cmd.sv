@@ -90,6 +90,7 @@ module sn_cmd
   logic head_done;
   logic [TOKEN_W-1:0] head_token;
   logic [ADDR_W-1:0] logit_addr;
+  logic [31:0] rand_word;
   op_t op;
   logic wld_valid;
   logic tmx_valid;
@@ -276,10 +277,12 @@ module sn_cmd
       .prompt(prompt),
       .count(count),
       .scoring_mode(shape.mode == MODE_SCORING),
+      .sampled_mode(shape.mode == MODE_SAMPLED),
       .window_cap(shape.c),
       .vocab(shape.v),
       .tokens_base(shape.tokens_base),
       .logits_base(shape.logits_base),
+      .rand_base(shape.rand_base),
       .done(job_done),
       .generated(generated),
       .scored(scored),
@@ -298,6 +301,7 @@ module sn_cmd
       .head_done(head_done),
       .head_token(head_token),
       .logit_addr(logit_addr),
+      .rand_word(rand_word),
       .rd_req_valid(job_rd_valid),
       .rd_req_ready(dma_rd.req_ready),
       .rd_req_addr(job_rd_addr),
@@ -333,6 +337,7 @@ module sn_cmd
       .run_head_first(run_head_first),
       .layers(shape.layers),
       .logit_addr(logit_addr),
+      .rand_word(rand_word),
       .run_done(run_done),
       .tok_rd(tok_rd),
       .tok_rd_row(tok_rd_row),

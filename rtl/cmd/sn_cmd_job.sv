@@ -3,7 +3,9 @@
 // sequence once (every window in scoring, the first step in generation) and
 // each generated token is appended to it after its one-beat write has been
 // answered. Token reads start on the 4-byte word below the first token, so an
-// odd start brings one extra leading token that we drop.
+// odd start brings one extra leading token that we drop. In sampled generation
+// each step reads its random word just before the prefill and holds it for the
+// head.
 module sn_cmd_job
   import sn_pkg::*;
 #(
@@ -19,10 +21,12 @@ module sn_cmd_job
     input logic [SEQ_W-1:0] prompt,
     input logic [SEQ_W-1:0] count,
     input logic scoring_mode,
+    input logic sampled_mode,
     input logic [COUNT_W-1:0] window_cap,
     input logic [VOCAB_W-1:0] vocab,
     input logic [ADDR_W-1:0] tokens_base,
     input logic [ADDR_W-1:0] logits_base,
+    input logic [ADDR_W-1:0] rand_base,
     output logic done,
     output logic [SEQ_W-1:0] generated,
     output logic [SEQ_W-1:0] scored,
@@ -45,6 +49,7 @@ module sn_cmd_job
     input logic head_done,
     input logic [TOKEN_W-1:0] head_token,
     output logic [ADDR_W-1:0] logit_addr,
+    output logic [31:0] rand_word,
 
     // Token reads
     output logic rd_req_valid,
@@ -95,6 +100,8 @@ module sn_cmd_job
     J_FILL_REQ,
     J_FILL_DATA,
     J_FILL_UNPACK,
+    J_RAND_REQ,
+    J_RAND_DATA,
     J_RUN,
     J_RUN_WAIT,
     J_TOKEN_REQ,
@@ -110,7 +117,9 @@ module sn_cmd_job
   } state_e;
 
   state_e state;
+  state_e run_entry;
   logic scoring;
+  logic sampled;
   logic [COUNT_W-1:0] window_size;
 
   // Window
@@ -127,6 +136,9 @@ module sn_cmd_job
   logic [SEQ_W-1:0] fill_first;
   logic [ADDR_W-1:0] token_addr;
   logic [TOKEN_W-1:0] token;
+  logic [ADDR_W-1:0] rand_addr;
+  logic rand_read;
+  logic rand_load;
 
   // Fill
   logic [ADDR_W-1:0] fill_addr;
@@ -178,7 +190,7 @@ module sn_cmd_job
   end
 
   always_ff @(posedge clk) begin
-    if (tok_rd) read_sum <= WRAP_W'(window_first) + WRAP_W'(tok_rd_row);
+    if (tok_rd) read_sum <= WRAP_W'((POS_W + 1)'(window_first) + (POS_W + 1)'(tok_rd_row));
   end
 
   assign buf_re = read_stage;
@@ -204,10 +216,13 @@ module sn_cmd_job
   assign run_head_first = head_first;
   assign done = (state == J_DONE);
 
+  // Window tokens, or the step's random word
   assign req_words = (fill_words >= COUNT_W'(BEAT_WORDS)) ? 3'(BEAT_WORDS) : 3'(fill_words);
-  assign rd_req_valid = (state == J_FILL_REQ) && !halt;
-  assign rd_req_addr = fill_addr;
-  assign rd_req_words = DMA_WORDS_W'(req_words);
+  assign rand_read = (state == J_RAND_REQ);
+  assign rd_req_valid = ((state == J_FILL_REQ) || rand_read) && !halt;
+  assign rd_req_addr = rand_read ? rand_addr : fill_addr;
+  assign rd_req_words = rand_read ? DMA_WORDS_W'(1) : DMA_WORDS_W'(req_words);
+  assign rand_load = (state == J_TABLES) || ((state == J_RAND_DATA) && rd_data_valid);
 
   assign wr_req_valid = (state == J_TOKEN_REQ) && !halt;
   assign wr_req_addr = {token_addr[ADDR_W-1:4], 4'b0};
@@ -249,10 +264,14 @@ module sn_cmd_job
         if (token_err) begin
           state <= J_BAD_TOKEN;
         end else if (fill_left == 1) begin
-          state <= J_RUN;
+          state <= run_entry;
         end else if (beat_left == 1) begin
           state <= J_FILL_REQ;
         end
+
+        // Random word of the step
+        J_RAND_REQ:  if (rd_req_ready) state <= J_RAND_DATA;
+        J_RAND_DATA: if (rd_data_valid) state <= J_RUN;
 
         // Prefill and head rows
         J_RUN: state <= J_RUN_WAIT;
@@ -266,7 +285,7 @@ module sn_cmd_job
         J_TOKEN_DONE: if (!dma_err) state <= J_GEN_NEXT;
         J_GEN_NEXT:
         state <= (token == TOKEN_W'(EOS_TOKEN) || generated == count) ? J_DONE : J_APPEND;
-        J_APPEND: state <= J_RUN;
+        J_APPEND: state <= run_entry;
 
         J_SCORE_NEXT: state <= (new_end == seq_last) ? J_DONE : J_SCORE_SPAN;
         J_BAD_TOKEN: state <= J_BAD_TOKEN;
@@ -288,13 +307,20 @@ module sn_cmd_job
     end
   end
 
+  assign run_entry = sampled ? J_RAND_REQ : J_RUN;
+
   // Loop datapath
   always_ff @(posedge clk) begin
     case (state)
-      J_SHAPE: scoring <= scoring_mode;
+      J_SHAPE: begin
+        scoring <= scoring_mode;
+        sampled <= sampled_mode;
+      end
       J_TABLES: begin
         window_size  <= window_cap;
         logit_addr   <= logits_base;
+        rand_addr    <= rand_base;
+        rand_word    <= '0;
         window_first <= '0;
       end
 
@@ -341,6 +367,12 @@ module sn_cmd_job
         fill_drop <= 1'b0;
         if (buf_we) fill_slot <= fill_slot + 1'b1;
         if (beat_left == 1) fill_addr <= fill_addr + ADDR_W'(BEAT_BYTES);
+      end
+
+      J_RAND_DATA:
+      if (rd_data_valid) begin
+        rand_word <= rd_data[31:0];
+        rand_addr <= rand_addr + ADDR_W'(4);
       end
 
       J_RUN_WAIT:

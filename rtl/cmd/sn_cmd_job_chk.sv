@@ -19,7 +19,12 @@ module sn_cmd_job_chk
     input logic [COUNT_W-1:0] window_rows,
     input logic [COUNT_W-1:0] window_size,
     input logic run_valid,
-    input logic run_prefill
+    input logic run_prefill,
+    input logic rand_read,
+    input logic rand_load,
+    input logic sampled,
+    input logic [31:0] rand_word,
+    input logic [ADDR_W-1:0] rand_addr
 );
 
   a_rd_held :
@@ -49,6 +54,14 @@ module sn_cmd_job_chk
       (wr_data_valid && !wr_data_ready) |=> (wr_data_valid && $stable(
       wr_data
   )));
+  // Random words: one aligned word per step, held through the prefill
+  a_rand_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_req_valid && rand_read) |-> (rd_req_words == DMA_WORDS_W'(1) && rand_addr[1:0] == '0));
+  a_rand_sampled_only :
+  assert property (@(posedge clk) disable iff (!rst_n) rand_read |-> sampled);
+  a_rand_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !rand_load |=> $stable(rand_word));
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       (run_valid && run_prefill) |-> (window_rows != '0 && window_rows <= window_size));

@@ -21,6 +21,7 @@ module sn_cmd_layer
     input logic [COUNT_W-1:0] run_head_first,
     input logic [LAYER_W:0] layers,
     input logic [ADDR_W-1:0] logit_addr,
+    input logic [31:0] rand_word,
     output logic run_done,
 
     // Window tokens
@@ -271,6 +272,7 @@ module sn_cmd_layer
         op = '0;
         op.kind = OP_HEAD;
         op.addr = logit_addr;
+        op.rand_word = rand_word;
         head_valid = all_idle;
       end
       default: op = '0;

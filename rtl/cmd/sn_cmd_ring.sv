@@ -87,9 +87,6 @@ module sn_cmd_ring
     input logic [SEQ_W-1:0] scored
 );
 
-  // Sampled generation is decoded but not built yet, so its descriptors
-  // end with BAD_DESCRIPTOR.
-  localparam bit SAMPLED_BUILT = 1'b0;
   localparam int DESC_WORDS = 12;
   localparam int DESC_BEATS = 3;
   localparam int SETTLE = 4;
@@ -170,8 +167,8 @@ module sn_cmd_ring
 
   always_ff @(posedge clk) begin
     if (state == R_FETCH_END) begin
-      ok_mode <= (mode_raw == 8'(MODE_GREEDY)) || (mode_raw == 8'(MODE_SCORING)) ||
-          (SAMPLED_BUILT && (mode_raw == 8'(MODE_SAMPLED)));
+      ok_mode <= (mode_raw == 8'(MODE_GREEDY)) || (mode_raw == 8'(MODE_SAMPLED)) ||
+          (mode_raw == 8'(MODE_SCORING));
       ok_layers <= (layers_raw >= 8'd1) && (layers_raw <= 8'(L_MAX));
       ok_heads <= (heads_raw >= 8'd1) && (heads_raw <= 8'(H_MAX)) && (heads_raw <= 8'(H_CAP));
       ok_ffn <= (ffn_raw >= 16'd16) && (ffn_raw <= 16'(F_MAX)) && (ffn_raw[3:0] == '0) &&

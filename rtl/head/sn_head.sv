@@ -2,6 +2,8 @@
 // and writes X[row] = S(R(e g, 4096)). OP_HEAD loads the final-norm codes,
 // streams every E8 row and scale through sn_head_fetch into the dot
 // pipeline, writes the logits as one burst request and returns the argmax.
+// In sampled generation the logits also stream into sn_head_sample, and the
+// operation ends once both the logits write and the sampled choice are done.
 module sn_head
   import sn_pkg::*;
 (
@@ -46,8 +48,10 @@ module sn_head
   logic [TOKEN_W-1:0] op_token;
   logic [SLOT_W-1:0] op_slot;
   logic [ADDR_W-1:0] op_addr;
+  logic [31:0] op_rand_word;
   logic [HEAD_W:0] heads;
   logic [VOCAB_W-1:0] vocab;
+  logic sampling;
 
   always_ff @(posedge clk) begin
     if (take_op) begin
@@ -57,6 +61,22 @@ module sn_head
       op_addr <= op.op.addr;
       heads <= job.job.heads;
       vocab <= job.job.v;
+    end
+  end
+
+  // The sampler checks that its random word holds for the whole row, so only
+  // a head operation may load it.
+  always_ff @(posedge clk) begin
+    if (take_op && op.op.kind == OP_HEAD) begin
+      op_rand_word <= op.op.rand_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sampling <= 1'b0;
+    end else if (take_op) begin
+      sampling <= (op.op.kind == OP_HEAD) && (job.job.mode == MODE_SAMPLED);
     end
   end
 
@@ -87,6 +107,7 @@ module sn_head
   logic fetch_start;
   logic emb_finished;
   logic head_finished;
+  logic head_complete;
 
   assign op.ready = (state == ST_IDLE);
   assign op.fault = 1'b0;
@@ -122,7 +143,7 @@ module sn_head
           end
         end
         ST_HEAD_RUN: begin
-          if (head_finished) begin
+          if (head_complete) begin
             state   <= ST_IDLE;
             op.done <= 1'b1;
           end
@@ -447,6 +468,63 @@ module sn_head
   assign dma_wr.data_last = wr_last;
 
   assign head_finished = dma_wr.data_valid && dma_wr.data_ready && wr_last;
-  assign op.done_data = {{(32 - TOKEN_W) {1'b0}}, best_id};
+
+  // Sampled choice
+  logic sample_start;
+  logic sample_logit;
+  logic row_last_logit;
+  logic row_done;
+  logic choice_valid;
+  logic [TOKEN_W-1:0] choice;
+  logic choice_known;
+  logic [TOKEN_W-1:0] chosen;
+  logic logits_written;
+  logic [TOKEN_W-1:0] logit_id;
+
+  assign sample_start = fetch_start && (state == ST_HEAD_MUL) && sampling;
+  assign sample_logit = logit_take && sampling;
+  assign row_last_logit = (logit_index == vocab - 1'b1);
+  assign logit_id = TOKEN_W'(logit_index);
+
+  // The sampler wants row_done a cycle after the last logit
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      row_done <= 1'b0;
+    end else begin
+      row_done <= sample_logit && row_last_logit;
+    end
+  end
+
+  sn_head_sample u_sample (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .tbl(tbl),
+      .start(sample_start),
+      .logit_valid(sample_logit),
+      .logit(logit),
+      .id(logit_id),
+      .row_done(row_done),
+      .rand_word(op_rand_word),
+      .choice_valid(choice_valid),
+      .choice(choice)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || take_op) begin
+      choice_known   <= 1'b0;
+      logits_written <= 1'b0;
+    end else begin
+      if (choice_valid) choice_known <= 1'b1;
+      if (head_finished) logits_written <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (choice_valid) chosen <= choice;
+  end
+
+  assign head_complete = (head_finished || logits_written) && (!sampling || choice_known);
+  assign op.done_data  = {{(32 - TOKEN_W) {1'b0}}, sampling ? chosen : best_id};
 
 endmodule

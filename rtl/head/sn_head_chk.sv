@@ -40,7 +40,14 @@ module sn_head_chk
     input logic [$clog2(LOGIT_DEPTH+1)-1:0] out_count,
     input logic x_push,
     input logic x_ready,
-    input logic [$clog2(X_DEPTH+1)-1:0] x_count
+    input logic [$clog2(X_DEPTH+1)-1:0] x_count,
+
+    input logic sampling,
+    input logic [31:0] rand_word,
+    input logic sample_start,
+    input logic choice_valid,
+    input logic choice_known,
+    input logic logits_written
 );
 
   localparam int TALLY_W = 8;
@@ -125,6 +132,23 @@ module sn_head_chk
   a_x_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush) x_push |-> x_ready);
 
+  // Sampled choice
+  a_sample_start :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) sample_start |-> sampling);
+
+  a_choice_in_op :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      choice_valid |-> (sampling && !op_ready && !choice_known));
+
+  a_sampled_done :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (op_done && sampling) |-> (choice_known && logits_written));
+
+  a_rand_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (sampling && !op_ready) |=> $stable(
+      rand_word
+  ));
+
   a_queue_bounds :
   assert property (@(posedge clk) disable iff (!rst_n) (out_count <= ($bits(
       out_count
@@ -169,5 +193,11 @@ bind sn_head sn_head_chk #(
     .out_count(out_count),
     .x_push(e1_valid && emb_adv),
     .x_ready(x_ready),
-    .x_count(x_count)
+    .x_count(x_count),
+    .sampling(sampling),
+    .rand_word(op_rand_word),
+    .sample_start(sample_start),
+    .choice_valid(choice_valid),
+    .choice_known(choice_known),
+    .logits_written(logits_written)
 );

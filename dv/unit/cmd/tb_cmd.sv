@@ -175,6 +175,8 @@ module tb_cmd;
   int wr_reqs;
   int unsigned first_rd_addr;
   int first_rd_words;
+  int unsigned rd_log_addr[$];
+  int rd_log_words[$];
   int flushes;
   int token_writes_ok;
 
@@ -215,6 +217,8 @@ module tb_cmd;
       flushes <= 0;
       token_writes_ok <= 0;
     end else if (count_clear) begin
+      rd_log_addr.delete();
+      rd_log_words.delete();
       rd_reqs <= 0;
       wr_reqs <= 0;
       flushes <= 0;
@@ -237,6 +241,8 @@ module tb_cmd;
         entry.due = cycle + longint'($urandom_range(MAX_LATENCY, 4));
         entry.reported = 1'b0;
         rd_queue.push_back(entry);
+        rd_log_addr.push_back(entry.addr);
+        rd_log_words.push_back(entry.words);
         if (rd_reqs == 0) begin
           first_rd_addr  <= dma_rd.req_addr;
           first_rd_words <= int'(dma_rd.req_words);
@@ -638,7 +644,7 @@ module tb_cmd;
 
   task automatic want_prefill(input int rows, input int layers, input int first_head,
                               input int window[$], input int unsigned logits, input int vocab,
-                              input int unsigned first_row_addr);
+                              input int unsigned first_row_addr, input logic [31:0] rand_word);
     op_t op;
     int  block;
     for (int r = 0; r < rows; r++) begin
@@ -736,6 +742,7 @@ module tb_cmd;
       want_main.push_back(op);
       op = op_plain(OP_HEAD);
       op.addr = logits + 4 * (first_row_addr + r - first_head) * vocab;
+      op.rand_word = rand_word;
       want_main.push_back(op);
     end
   endtask
@@ -749,16 +756,18 @@ module tb_cmd;
     want_scored = 0;
     want_main.push_back(op_plain(OP_TBL_JOB));
     seq = prompt_tokens;
-    if (d.mode == 0) begin
+    if (d.mode != 2) begin
       for (int k = 0; k < d.count; k++) begin
         int n;
         int rows;
         int token;
+        logic [31:0] rand_word;
         n = d.prompt + k;
         rows = (n < d.window) ? n : d.window;
         window.delete();
         for (int i = n - rows; i < n; i++) window.push_back(seq[i]);
-        want_prefill(rows, d.layers, rows - 1, window, d.logits, d.vocab, k);
+        rand_word = (d.mode == 1) ? mem_word(d.random + 4 * k) : 32'h0;
+        want_prefill(rows, d.layers, rows - 1, window, d.logits, d.vocab, k, rand_word);
         token = head_list[k];
         seq.push_back(token);
         want_tokens.push_back(token);
@@ -778,7 +787,8 @@ module tb_cmd;
         start = (new_end - d.window > 0) ? new_end - d.window : 0;
         window.delete();
         for (int i = start; i < new_end; i++) window.push_back(seq[i]);
-        want_prefill(new_end - start, d.layers, stop - start, window, d.logits, d.vocab, stop);
+        want_prefill(new_end - start, d.layers, stop - start, window, d.logits, d.vocab, stop,
+                     32'h0);
         want_scored += new_end - stop;
         stop = new_end;
       end
@@ -885,6 +895,30 @@ module tb_cmd;
       put_token(d.tokens + 2 * i, tokens[i]);
     end
     for (int i = 2 * d.prompt; i < 2 * (d.prompt + d.count) + 32; i++) mem[d.tokens+i] = 8'ha5;
+    for (int k = 0; k < d.count + 4; k++) put_word(d.random + 4 * k, $urandom());
+  endtask
+
+  // Random word reads: exactly one word per generated step, in step order
+  task automatic expect_rand_reads(input desc_t d, input int steps);
+    int k;
+    k = 0;
+    foreach (rd_log_addr[i]) begin
+      if (rd_log_addr[i] >= d.random && rd_log_addr[i] < d.random + 32'h1_0000) begin
+        if (d.mode != 1) $fatal(1, "random word read at %h in mode %0d", rd_log_addr[i], d.mode);
+        if (rd_log_addr[i] != d.random + 4 * k || rd_log_words[i] != 1)
+          $fatal(
+              1,
+              "random word read %0d at %h for %0d words, want %h",
+              k,
+              rd_log_addr[i],
+              rd_log_words[i],
+              d.random + 4 * k
+          );
+        k++;
+      end
+    end
+    if (steps >= 0 && k != steps) $fatal(1, "%0d random word reads, want %0d", k, steps);
+    checks++;
   endtask
 
   task automatic post(input desc_t d);
@@ -1024,7 +1058,8 @@ module tb_cmd;
     wait_done(done, 2_000_000);
     expect_status(slot, done, CODE_OK, 0, 1'b0, want_generated, want_scored, 1'b1);
     expect_ops(1'b1);
-    if (d.mode == 0) expect_tokens(d, want_generated);
+    if (d.mode != 2) expect_tokens(d, want_generated);
+    expect_rand_reads(d, (d.mode == 1) ? want_generated : 0);
     if (!job_checked) $fatal(1, "section addresses not checked");
     if (first_rd_addr != RING_BASE + 64 * slot || first_rd_words != 12)
       $fatal(1, "descriptor read at %h for %0d words", first_rd_addr, first_rd_words);
@@ -1110,13 +1145,19 @@ module tb_cmd;
     run_good(make_desc(2, 16, 2, 0, 1, 1, 16, 64), random_heads(1, 64));
     run_good(make_desc(2, 16, 17, 9, 2, 1, 16, 64), random_heads(16, 64));
 
+    // Sampled generation at C = 16, P below, at and above C
+    run_good(make_desc(1, 16, 5, 3, 2, 2, 64, 100), random_heads(3, 100));
+    run_good(make_desc(1, 16, 16, 4, 1, 1, 32, 64), random_heads(4, 64));
+    run_good(make_desc(1, 16, 21, 6, 1, 4, 48, 200), random_heads(6, 200));
+    heads = random_heads(5, 64);
+    heads[3] = EOS_TOKEN;
+    run_good(make_desc(1, 16, 30, 5, 1, 1, 16, 64), heads);
+    run_good(make_desc(1, 2, 3, 20, 1, 1, 16, 64), random_heads(20, 64));
+
     // Descriptor checks
     base_desc = make_desc(0, 16, 5, 3, 1, 1, 16, 64);
     begin
       desc_t b;
-      b = base_desc;
-      b.mode = 1;
-      run_bad(b, "sampled mode");
       b = base_desc;
       b.mode = 3;
       run_bad(b, "mode 3");
@@ -1323,6 +1364,24 @@ module tb_cmd;
     wr_err_hi = 0;
     $display("write error on a token");
 
+    // Read error on the random word of the second sampled step
+    d = make_desc(1, 16, 9, 3, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(3, 64);
+    want_job(d, tokens);
+    rd_err_lo   = d.random + 4;
+    rd_err_hi   = d.random + 8;
+    rd_err_code = CODE_AXI_SLVERR;
+    post(d);
+    wait_done(done, 100_000);
+    expect_status(slot, done, CODE_AXI_SLVERR, d.random, 1'b0, 1, 0, 1'b1);
+    expect_ops(1'b0);
+    expect_rand_reads(d, 2);
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    $display("read error on a random word");
+
     // Descriptor read error, then the ring goes on
     d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
     slot = tail;
@@ -1365,7 +1424,7 @@ module tb_cmd;
 
     // Abort in the middle of jobs, under traffic
     for (int trial = 0; trial < 12; trial++) begin
-      d = make_desc(trial % 2 == 0 ? 0 : 2, 32, 100, 20, 2, 2, 64, 128);
+      d = make_desc(trial % 3, 32, 100, 20, 2, 2, 64, 128);
       slot = tail;
       write_tokens(d, tokens);
       head_list = random_heads(100, 128);

@@ -12,11 +12,16 @@ rtl/common/sn_ram_sp.sv
 rtl/common/sn_ram_tp.sv
 rtl/macro_models/fakeram7_64x256.sv
 rtl/macro_models/fakeram7_256x256.sv
+rtl/macro_models/fakeram7_2048x39.sv
+rtl/macro_models/fakeram7_256x32.sv
 rtl/rnd/sn_rnd_pow2.sv
 rtl/rnd/sn_rnd_div127.sv
 rtl/head/sn_head_fetch.sv
 rtl/head/sn_head_fetch_chk.sv
 rtl/head/sn_head_dot.sv
+rtl/head/sn_head_topk.sv
+rtl/head/sn_head_sample.sv
+rtl/head/sn_head_sample_chk.sv
 rtl/head/sn_head.sv
 rtl/head/sn_head_chk.sv
 dv/unit/head/head_mem_model.sv

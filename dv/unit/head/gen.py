@@ -3,12 +3,17 @@
 
 import random
 import sys
+from decimal import ROUND_HALF_EVEN, Decimal, getcontext
 from pathlib import Path
 
 ACT_MIN = -(1 << 19)
 ACT_MAX = (1 << 19) - 1
 G_MAX = (1 << 18) - 1
 M_MAX = 1 << 19
+TOP_K = 40
+EXP_LAST = 1024
+MASK32 = (1 << 32) - 1
+XORSHIFT_SEED = 260500
 
 
 def R(n, d):
@@ -33,6 +38,69 @@ def logit(q, m, e, g):
     value = R(b * g, 1 << 24)
     assert -(1 << 31) <= value < (1 << 31)
     return value
+
+
+def exp_entries():
+    getcontext().prec = 40
+    scale = Decimal(65536)
+    return [int((scale * (Decimal(-j) / Decimal(64)).exp()).quantize(Decimal(1), ROUND_HALF_EVEN))
+            for j in range(EXP_LAST + 1)]
+
+
+EXP = exp_entries()
+
+
+def ranked(logits):
+    return sorted(range(len(logits)), key=lambda v: (-logits[v], v))[:TOP_K]
+
+
+def top_weights(logits):
+    order = ranked(logits)
+    peak = logits[order[0]]
+    weights = []
+    for v in order:
+        j = R(R(5 * (peak - logits[v]), 4), 64)
+        weights.append(EXP[j] if j <= EXP_LAST else 0)
+    return order, weights
+
+
+def sample(logits, word):
+    order, weights = top_weights(logits)
+    target = (word * sum(weights)) >> 32
+    running = 0
+    for v, w in zip(order, weights):
+        running += w
+        if running > target:
+            return v
+    raise AssertionError("no entry above the target")
+
+
+def xorshift_words(count):
+    state = XORSHIFT_SEED
+    words = []
+    for _ in range(count):
+        state ^= (state << 13) & MASK32
+        state ^= state >> 17
+        state ^= (state << 5) & MASK32
+        words.append(state)
+    return words
+
+
+def boundary_words(logits, rank=None):
+    """Words whose target equals a running sum exactly, and the word below."""
+    order, weights = top_weights(logits)
+    total = sum(weights)
+    sums = [sum(weights[:i + 1]) for i in range(len(weights))]
+    if rank is None:
+        rank = next(i for i in range(1, len(weights) - 1)
+                    if weights[i + 1] != 0 and sums[i] > sums[i - 1] + 1)
+    assert weights[rank + 1] != 0 and sums[rank] > sums[rank - 1] + 1
+    word = -((-sums[rank] << 32) // total)
+    assert word <= MASK32 and (word * total) >> 32 == sums[rank]
+    assert ((word - 1) * total) >> 32 == sums[rank] - 1
+    assert sample(logits, word) == order[rank + 1]
+    assert sample(logits, word - 1) == order[rank]
+    return [word, word - 1]
 
 
 class Case:
@@ -84,9 +152,33 @@ class Case:
         self.out.append(f"H {slot} {self.logit_base:x}")
         return logits, best
 
+    def sampled_heads(self, slot, q, m, words):
+        logits = [logit(q, m, self.e8[v], self.g[v]) for v in range(self.vocab)]
+        for word in words:
+            for s in range(self.d // 32):
+                self.out.append(f"S {slot} {s} {m} " +
+                                " ".join(str(v) for v in q[32 * s:32 * s + 32]))
+            self.out.extend(f"G {v}" for v in logits)
+            self.out.append(f"R {word}")
+            self.out.append(f"C {sample(logits, word)}")
+            self.out.append(f"H {slot} {self.logit_base:x}")
+        return logits
+
 
 def random_codes(rng, d):
     return [rng.randint(-127, 127) for _ in range(d)]
+
+
+def spread_scale(case, q, lo, hi):
+    """Smallest m that gives between lo and hi nonzero top-40 weights."""
+    m = 1
+    while m <= M_MAX:
+        logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
+        nonzero = sum(1 for w in top_weights(logits)[1] if w)
+        if lo <= nonzero <= hi:
+            return m
+        m = m * 5 // 4 + 1
+    raise AssertionError("no scale spreads the top 40")
 
 
 def main():
@@ -156,6 +248,50 @@ def main():
     out.append("P 100 150")
     case.embed(200, 8191)
     case.head(20, random_codes(rng, case.d), rng.randint(1, M_MAX))
+
+    # Sampled rows. The EXP table reaches the unit only through table writes.
+    out.append(f"T {len(EXP)} " + " ".join(str(v) for v in EXP))
+    words = [0, MASK32] + xorshift_words(6)
+
+    # V = 192 with a tie inside the top 40
+    case = Case(out, build, "sampled", rng, heads=4, vocab=192, emb_base=0x1010,
+                logit_base=0x40000)
+    q = random_codes(rng, case.d)
+    m = spread_scale(case, q, 15, 32)
+    order = ranked([logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)])
+    case.e8[190] = list(case.e8[order[7]])
+    case.g[190] = case.g[order[7]]
+    case.write_image()
+    out.append("M 1")
+    out.append("P 80 40")
+    logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
+    order = ranked(logits)
+    assert 190 in order and logits[190] == logits[order[7]]
+    # The second boundary falls between the tied pair, so the lower ID must come first
+    rank = order.index(190) - 1
+    assert ranked(logits)[rank] < 190
+    case.sampled_heads(3, q, m, words + boundary_words(logits) + boundary_words(logits, rank))
+
+    # A flush part way through a sampled row, then greedy and sampled again
+    out.append(f"F 8 0 3 {case.logit_base:x} 600")
+    out.append(f"L head_mem_{case.name}.hex")
+    case.sampled_heads(3, q, m, words[2:3])
+    out.append("M 0")
+    case.head(3, q, m)
+    out.append("M 1")
+    case.embed(4, 190)
+
+    # V = 8192, with most of the top 40 above ID 255
+    case = Case(out, build, "sampled_wide", rng, heads=2, vocab=8192, emb_base=0x20010,
+                logit_base=0x300000)
+    q = random_codes(rng, case.d)
+    m = spread_scale(case, q, 10, 38)
+    case.write_image()
+    out.append("P 100 60")
+    logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
+    assert sum(1 for v in ranked(logits) if v > 255) >= 30
+    case.sampled_heads(5, q, m, words[:4] + boundary_words(logits))
+    out.append("M 0")
 
     (build / "head_vectors.txt").write_text("\n".join(out) + "\n")
 

@@ -10,6 +10,7 @@ module tb_head;
   int   latency;
   int   ops_run;
   int   logit_checks;
+  int   choice_checks;
   logic lenient;
 
   sn_job_if job ();
@@ -77,6 +78,23 @@ module tb_head;
     $display("op %0d kind %0d done in %0d cycles", ops_run, req.kind, cycles);
   endtask
 
+  // EXP entries, each followed by a SIGMOID write to the same index that the
+  // head must ignore
+  task automatic write_exp(input int entries[$]);
+    foreach (entries[j]) begin
+      @(negedge clk);
+      tbl.valid = 1'b1;
+      tbl.id = TBL_EXP;
+      tbl.index = TBL_INDEX_W'(j);
+      tbl.data = 32'(entries[j]);
+      @(negedge clk);
+      tbl.id   = TBL_SIGMOID;
+      tbl.data = $urandom;
+    end
+    @(negedge clk);
+    tbl.valid = 1'b0;
+  endtask
+
   // Start an operation, flush it part way through and check that the unit
   // is idle again
   task automatic flush_op(input op_t req, input int cycles);
@@ -108,6 +126,9 @@ module tb_head;
     int c;
     int d;
     int want_id;
+    int want_choice;
+    logic [31:0] rand_word;
+    int entries[$];
     int cycles;
     int logit_base;
     int expected[$];
@@ -124,6 +145,9 @@ module tb_head;
     latency = 20;
     ops_run = 0;
     logit_checks = 0;
+    choice_checks = 0;
+    rand_word = '0;
+    want_choice = -1;
     lenient = 1'b0;
     want_id = 0;
     shape = '0;
@@ -180,6 +204,26 @@ module tb_head;
           end
           u_spm.expect_x(a, b, word);
         end
+        "M": begin
+          void'($fscanf(fd, "%d", a));
+          shape.mode = mode_e'(a);
+          job.job = shape;
+        end
+        "T": begin
+          void'($fscanf(fd, "%d", a));
+          entries.delete();
+          for (int j = 0; j < a; j++) begin
+            void'($fscanf(fd, "%d", d));
+            entries.push_back(d);
+          end
+          write_exp(entries);
+        end
+        "R": begin
+          void'($fscanf(fd, "%d", rand_word));
+        end
+        "C": begin
+          void'($fscanf(fd, "%d", want_choice));
+        end
         "G": begin
           void'($fscanf(fd, "%d", a));
           expected.push_back(a);
@@ -202,6 +246,7 @@ module tb_head;
           req.kind = OP_HEAD;
           req.slot = SLOT_W'(a);
           req.addr = ADDR_W'(logit_base);
+          req.rand_word = rand_word;
           run_op(req, result);
           if (expected.size() != int'(shape.v))
             $fatal(1, "vector file has %0d logits", expected.size());
@@ -213,8 +258,17 @@ module tb_head;
             end
             logit_checks++;
           end
-          if (result != 32'(want_id)) $fatal(1, "argmax %0d, want %0d", result, want_id);
-          $display("  %0d logits match, argmax %0d", expected.size(), result);
+          if (shape.mode == MODE_SAMPLED) begin
+            if (want_choice < 0) $fatal(1, "sampled row without an expected choice");
+            if (result != 32'(want_choice))
+              $fatal(1, "word %0d chose %0d, want %0d", rand_word, result, want_choice);
+            $display("  %0d logits match, word %0d chose %0d", expected.size(), rand_word, result);
+            choice_checks++;
+          end else begin
+            if (result != 32'(want_id)) $fatal(1, "argmax %0d, want %0d", result, want_id);
+            $display("  %0d logits match, argmax %0d", expected.size(), result);
+          end
+          want_choice = -1;
           expected.delete();
         end
         "F": begin
@@ -232,8 +286,9 @@ module tb_head;
     end
 
     if (ops_run == 0 || (u_spm.checks == 0 && logit_checks == 0)) $fatal(1, "nothing was checked");
-    $display("%0d operations, %0d X words and %0d logits checked", ops_run, u_spm.checks,
-             logit_checks);
+    if (choice_checks == 0) $fatal(1, "no sampled choice was checked");
+    $display("%0d operations, %0d X words, %0d logits and %0d choices checked", ops_run,
+             u_spm.checks, logit_checks, choice_checks);
     $display("TEST PASSED");
     $finish;
   end

@@ -8,6 +8,8 @@ rtl/common/sn_fifo.sv
 rtl/common/sn_fifo_chk.sv
 rtl/common/sn_ram_sp.sv
 rtl/common/sn_ram_tp.sv
+rtl/macro_models/fakeram7_256x32.sv
+rtl/macro_models/fakeram7_2048x39.sv
 rtl/macro_models/fakeram7_256x256.sv
 rtl/macro_models/fakeram7_64x256.sv
 rtl/rnd/sn_rnd_pow2.sv
