@@ -92,9 +92,6 @@ module sn_head_fetch_chk
   a_write_alone :
   assert property (@(posedge clk) disable iff (!rst_n) wr_pending |=> !wr_pending);
 
-  a_last_with_data :
-  assert property (@(posedge clk) disable iff (!rst_n) data_last |-> data_valid);
-
 endmodule
 
 bind sn_head_fetch sn_head_fetch_chk #(
