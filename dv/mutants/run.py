@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+import argparse
+import concurrent.futures
+import csv
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).parent
+TABLE = HERE / "mutants.tsv"
+ENABLED = HERE / "enabled.txt"
+WAIVERS = HERE / "waivers.tsv"
+WORK = ROOT / "build" / "mutants"
+TIME_LIMIT = 900
+
+
+def read_list(path):
+    if not path.exists():
+        return []
+    return [line.split("#")[0].strip() for line in path.read_text().splitlines() if line.split("#")[0].strip()]
+
+
+def run_one(row):
+    copy = WORK / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for name in ("rtl", "dv", "Makefile"):
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, copy / name)
+
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # A line that moved is still the same line when its text is unique
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "gone"
+        number = matches[0]
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    kind, name = row["test"].split(":", 1)
+    if kind != "unit":
+        return row, "no-runner"
+    command = ["make", "--no-print-directory", "unit", f"UNIT={name}", "BUILD=build", "JOBS=2"]
+    try:
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    output = result.stdout + result.stderr
+    if f"unit {name}: PASS" in output:
+        outcome = "survived"
+    elif f"unit {name}: FAIL" in output:
+        outcome = "killed"
+    else:
+        outcome = "build-error"
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, outcome
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--id", action="append", default=[])
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    enabled = set(read_list(ENABLED))
+    waived = {line.split("\t")[0] for line in read_list(WAIVERS)}
+    selected = [row for row in rows if row["test"] in enabled and (not args.id or row["id"] in args.id)]
+    skipped = [row for row in rows if row["test"] not in enabled]
+    if not selected:
+        print("mutants: no table row belongs to an enabled test")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.workers) as pool:
+        for row, outcome in pool.map(run_one, selected):
+            results.append((row, outcome))
+            print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']} {outcome}")
+
+    killed = sum(1 for _, outcome in results if outcome == "killed")
+    waived_survivors = [row for row, outcome in results if outcome == "survived" and row["id"] in waived]
+    bad = [(row, outcome) for row, outcome in results if outcome != "killed" and row["id"] not in waived]
+    print(f"mutants not run, their test not yet enabled: {len(skipped)}")
+    print(f"mutants waived: {len(waived_survivors)}")
+    print(f"{killed} passed, {len(bad)} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
