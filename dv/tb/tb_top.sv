@@ -1,0 +1,754 @@
+// Top-level testbench of sn_top
+
+`timescale 1ns / 1ps
+
+`ifdef TB_STUB
+`define TB_DUT tb_stub_engine
+`else
+`define TB_DUT sn_top
+`endif
+
+module tb_top
+  import tb_pkg::*;
+#(
+    parameter int C_CAP = 256,
+    parameter int H_CAP = 16,
+    parameter int F_CAP = 1376,
+    parameter int P_ROPE_CAP = 256
+);
+
+  localparam logic [31:0] ID_VALUE = 32'h534E5055;
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h008;
+  localparam logic [11:0] REG_STATUS = 12'h00C;
+  localparam logic [11:0] REG_RING_BASE = 12'h010;
+  localparam logic [11:0] REG_RING_SIZE = 12'h014;
+  localparam logic [11:0] REG_RING_TAIL = 12'h018;
+  localparam logic [11:0] REG_RING_HEAD = 12'h01C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] REG_ERR_CODE = 12'h028;
+  localparam logic [11:0] REG_ERR_DETAIL = 12'h02C;
+  localparam logic [11:0] REG_ERR_SLOT = 12'h030;
+  localparam logic [11:0] REG_COUNTERS = 12'h040;
+  localparam int RESET_CYCLES = 4;
+  localparam int APB_TIMEOUT = 64;
+  localparam int MISMATCH_PRINTS = 50;
+  localparam realtime SETTLE = 0.5ns;
+
+  // clock and reset
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // APB
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = 4'hF;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // AXI
+
+  logic [3:0] awid;
+  logic [31:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [127:0] wdata;
+  logic [15:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [3:0] arid;
+  logic [31:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [3:0] rid;
+  logic [127:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic irq;
+
+  `TB_DUT #(
+      .C_CAP(C_CAP),
+      .H_CAP(H_CAP),
+      .F_CAP(F_CAP),
+      .P_ROPE_CAP(P_ROPE_CAP)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot(awprot),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot(arprot),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .irq(irq)
+  );
+
+  tb_axi_mem memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bid(bid),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .rvalid(rvalid),
+      .rready(rready)
+  );
+
+  int unsigned axi_errors;
+  int unsigned apb_errors;
+
+  tb_axi_chk axi_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awcache(awcache),
+      .awprot(awprot),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .arcache(arcache),
+      .arprot(arprot),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .rvalid(rvalid),
+      .rready(rready),
+      .errors(axi_errors)
+  );
+
+  tb_apb_chk apb_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pready(pready),
+      .errors(apb_errors)
+  );
+
+  // test state
+
+  string case_dir = ".";
+  string program_lines[$];
+  string failure = "";
+  bit finishing = 1'b0;
+  bit abort_program = 1'b0;
+  bit reset_done = 1'b0;
+  bit read_counters = 1'b0;
+  longint unsigned reset_at = 0;
+  longint unsigned reset_at_write = 0;
+  longint unsigned max_cycles = 50_000_000;
+  longint unsigned max_rd_bytes = 0;
+  longint unsigned max_wr_bytes = 0;
+  longint unsigned doorbell_cycle = 0;
+  longint unsigned read_mark = 0;
+  longint unsigned write_mark = 0;
+  int unsigned irq_waits = 0;
+  logic [31:0] ring_base = '0;
+  logic [15:0] ring_size = '0;
+
+  function automatic void fail(string reason);
+    if (failure == "") failure = reason;
+    $display("[tb] cycle %0d: %s", cycle, reason);
+  endfunction
+
+  // files
+
+  function automatic void load_program(string path);
+    int fd;
+    string text;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(text, fd) > 0) begin
+      while (text.len() != 0 && (text[text.len()-1] == "\n" || text[text.len()-1] == "\r"))
+        text = text.substr(0, text.len() - 2);
+      program_lines.push_back(text);
+    end
+    $fclose(fd);
+
+    // ring placement for naming mismatches, even when the program stops early
+    foreach (program_lines[i]) begin
+      string words[$];
+      split_words(program_lines[i], words);
+      if (words.size() < 3 || words[0] != "W") continue;
+      if (hex_value(words[1]) == 128'(REG_RING_BASE))
+        ring_base = 32'(hex_value(words[2])) & 32'hFFFF_FFC0;
+      if (hex_value(words[1]) == 128'(REG_RING_SIZE)) ring_size = 16'(hex_value(words[2]));
+    end
+  endfunction
+
+  function automatic void load_meta(string path);
+    int fd;
+    string text;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while ($fgets(text, fd) > 0) begin
+      if (text.len() >= 10 && text.substr(0, 9) == "counters=1") read_counters = 1'b1;
+    end
+    $fclose(fd);
+  endfunction
+
+  // APB master
+
+  // Every task here is entered and left just after a falling edge. Inputs to
+  // the engine change there, and its outputs are sampled a quarter period
+  // later, once they have settled on the new inputs.
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output bit error, output bit ok);
+    int waited;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? strobe : 4'h0;
+    pprot = 3'b000;
+    ok = 1'b0;
+    read_data = '0;
+    error = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    for (waited = 0;; waited++) begin
+      #(SETTLE);
+      if (pready) break;
+      @(negedge clk);
+      if (abort_program) return;
+      if (waited == APB_TIMEOUT) begin
+        fail($sformatf("APB access to %03h got no PREADY", address));
+        psel = 1'b0;
+        penable = 1'b0;
+        return;
+      end
+    end
+    read_data = prdata;
+    error = pslverr;
+    ok = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [11:0] address, output logic [31:0] value, output bit ok);
+    bit error;
+    apb_access(1'b0, address, 32'h0, 4'h0, value, error, ok);
+    if (ok && error) begin
+      fail($sformatf("read of %03h returned PSLVERR", address));
+      ok = 1'b0;
+    end
+  endtask
+
+  task automatic dump_registers();
+    logic [11:0] addresses[11] = '{REG_CTRL, REG_STATUS, REG_RING_BASE, REG_RING_SIZE, REG_RING_TAIL,
+        REG_RING_HEAD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_CODE, REG_ERR_DETAIL, REG_ERR_SLOT};
+    string names[11] = '{"CTRL", "STATUS", "RING_BASE", "RING_SIZE", "RING_TAIL", "RING_HEAD",
+        "IRQ_STATUS", "IRQ_ENABLE", "ERR_CODE", "ERR_DETAIL", "ERR_SLOT"};
+    logic [31:0] value;
+    bit error;
+    bit ok;
+    foreach (addresses[i]) begin
+      apb_access(1'b0, addresses[i], 32'h0, 4'h0, value, error, ok);
+      if (!ok) return;
+      $display("[tb]   %-10s = %08h", names[i], value);
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) begin
+      @(negedge clk);
+      if (abort_program) return;
+    end
+  endtask
+
+  // host program
+
+  task automatic run_command(input int number, input string text, output bit ok);
+    string words[$];
+    string command;
+    string where;
+    logic [31:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] value;
+    longint unsigned limit;
+    longint unsigned start;
+    bit error;
+    bit done;
+    int fields;
+
+    ok = 1'b1;
+    split_words(text, words);
+    if (words.size() == 0 || words[0][0] == "#") return;
+    command = words[0];
+    fields = words.size();
+    address = fields > 1 ? 32'(hex_value(words[1])) : '0;
+    data = fields > 2 ? 32'(hex_value(words[2])) : '0;
+    mask = fields > 3 ? 32'(hex_value(words[3])) : '1;
+    limit = fields > 1 ? decimal_value(words[1]) : 0;
+    where = $sformatf("apb.txt line %0d '%s'", number, text);
+
+    case (command)
+      "W", "WE", "WP": begin
+        if (fields < 3 || (command == "WP" && fields < 4)) begin
+          fail($sformatf("%s: missing operand", where));
+          ok = 1'b0;
+          return;
+        end
+        apb_access(1'b1, address[11:0], data, command == "WP" ? mask[3:0] : 4'hF, value, error,
+                   done);
+        if (!done) begin
+          ok = 1'b0;
+          return;
+        end
+        if (error != (command != "W")) begin
+          fail($sformatf("%s: PSLVERR=%0b", where, error));
+          ok = 1'b0;
+          return;
+        end
+        if (command == "W") begin
+          if (address[11:0] == REG_RING_TAIL) doorbell_cycle = cycle;
+          if (address[11:0] == REG_RING_BASE) ring_base = {data[31:6], 6'h0};
+          if (address[11:0] == REG_RING_SIZE) ring_size = data[15:0];
+          if (address[11:0] == REG_CTRL && data[2]) begin
+            read_mark = memory.bytes_read;
+            write_mark = memory.bytes_written;
+          end
+        end
+      end
+
+      "R", "RE": begin
+        if (fields < 3) begin
+          fail($sformatf("%s: missing operand", where));
+          ok = 1'b0;
+          return;
+        end
+        apb_access(1'b0, address[11:0], 32'h0, 4'h0, value, error, done);
+        if (!done) begin
+          ok = 1'b0;
+          return;
+        end
+        if (error != (command == "RE")) begin
+          fail($sformatf("%s: PSLVERR=%0b", where, error));
+          ok = 1'b0;
+          return;
+        end
+        if (((value ^ data) & mask) != 0) begin
+          fail($sformatf("%s: read %08h", where, value));
+          ok = 1'b0;
+          return;
+        end
+      end
+
+      "WAIT_IRQ": begin
+        start = cycle;
+        for (longint unsigned waited = 0;; waited++) begin
+          @(negedge clk);
+          if (abort_program) return;
+          if (irq) break;
+          if (waited >= limit) begin
+            fail($sformatf("%s: no interrupt after %0d cycles", where, limit));
+            dump_registers();
+            ok = 1'b0;
+            return;
+          end
+        end
+        irq_waits++;
+        $display("METRIC job_cycles%s=%0d", irq_waits == 1 ? "" : $sformatf("_%0d", irq_waits),
+                 cycle - doorbell_cycle);
+      end
+
+      "WAIT_IDLE": begin
+        start = cycle;
+        forever begin
+          apb_read(REG_STATUS, value, done);
+          if (!done) begin
+            ok = 1'b0;
+            return;
+          end
+          if (value[1:0] == 2'b00) break;
+          if (cycle - start > limit) begin
+            fail($sformatf("%s: STATUS still %08h after %0d cycles", where, value, limit));
+            dump_registers();
+            ok = 1'b0;
+            return;
+          end
+          wait_cycles(8);
+          if (abort_program) return;
+        end
+      end
+
+      "DELAY": begin
+        wait_cycles(int'(limit));
+      end
+
+      default: begin
+        fail($sformatf("%s: unknown command", where));
+        ok = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic run_program(output bit ok);
+    ok = 1'b1;
+    foreach (program_lines[i]) begin
+      run_command(i + 1, program_lines[i], ok);
+      if (!ok || abort_program) return;
+    end
+  endtask
+
+  // reset
+
+  // rst_n rises together with the setup phase of an ID read, so the access
+  // falls in the first cycle after reset.
+  task automatic reset_engine(input int hold);
+    logic [31:0] value;
+    bit error;
+    bit ok;
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (hold) @(negedge clk);
+    rst_n = 1'b1;
+    read_mark = memory.bytes_read;
+    write_mark = memory.bytes_written;
+    apb_access(1'b0, REG_ID, 32'h0, 4'h0, value, error, ok);
+    if (!ok || error || value != ID_VALUE)
+      fail($sformatf("ID read in the first cycle after reset: ok=%0b pslverr=%0b data=%08h",
+                     ok, error, value));
+  endtask
+
+  always @(posedge clk) begin
+    if (!reset_done && !abort_program && ((reset_at != 0 && cycle == reset_at) ||
+        (reset_at_write != 0 && memory.write_bursts == reset_at_write))) begin
+      abort_program = 1'b1;
+      $display("[tb] cycle %0d: reset with %0d read and %0d write bursts in flight", cycle,
+               memory.outstanding_reads(), memory.outstanding_writes());
+      $display("METRIC reset_reads_in_flight=%0d", memory.outstanding_reads());
+      $display("METRIC reset_writes_in_flight=%0d", memory.outstanding_writes());
+    end
+  end
+
+  // result compare
+
+  function automatic int descriptor_word(int slot, int word);
+    logic [127:0] line = memory.peek(ring_base + 64 * slot + 16 * (word / 4));
+    return line[32*(word%4)+:32];
+  endfunction
+
+  // Names what a word of memory holds, from the descriptors in the ring. A
+  // word of the token sequence gives its first token index instead.
+  function automatic string locate(logic [31:0] address, output longint token);
+    token = -1;
+    for (int slot = 0; slot < int'(ring_size) && slot < 4096; slot++) begin
+      int mode = descriptor_word(slot, 0) & 'hFF;
+      int vocabulary = descriptor_word(slot, 2) & 'hFFFF;
+      int prompt = descriptor_word(slot, 4) & 'hFFFF;
+      int count = (descriptor_word(slot, 4) >> 16) & 'hFFFF;
+      logic [31:0] tokens = descriptor_word(slot, 6);
+      logic [31:0] logits = descriptor_word(slot, 7);
+      longint rows = mode == 2 ? longint'(prompt) - 1 : longint'(count);
+      longint offset;
+
+      offset = longint'(address) - longint'(ring_base + 64 * slot);
+      if (offset >= 0 && offset < 64)
+        return offset < 48 ? $sformatf("slot %0d descriptor byte %0d", slot, offset) :
+            $sformatf("slot %0d status word %0d", slot, (offset - 48) / 4);
+      if (vocabulary == 0) continue;
+
+      offset = longint'(address) - longint'(logits);
+      if (offset >= 0 && offset < 4 * vocabulary * rows)
+        return $sformatf("slot %0d logit row %0d index %0d", slot, offset / (4 * vocabulary),
+                         (offset % (4 * vocabulary)) / 4);
+
+      offset = longint'(address) - longint'(tokens);
+      if (offset >= 0 && offset < 2 * (longint'(prompt) + count + 8)) begin
+        token = offset / 2;
+        return $sformatf("slot %0d token", slot);
+      end
+    end
+    return "";
+  endfunction
+
+  function automatic int compare_memory(output int compared);
+    int fd;
+    int mismatches;
+    string text;
+    string name;
+    logic [31:0] address;
+    logic [127:0] expected;
+    logic [127:0] mask;
+    logic [127:0] actual;
+    logic [127:0] difference;
+    longint token;
+    string words[$];
+    compared = 0;
+    mismatches = 0;
+    fd = $fopen({case_dir, "/expect.hex"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/expect.hex", case_dir));
+      return 0;
+    end
+    while ($fgets(text, fd) > 0) begin
+      split_words(text, words);
+      if (words.size() < 2 || words[0][0] == "#") continue;
+      address = 32'(hex_value(words[0]));
+      expected = swap_bytes(hex_value(words[1]));
+      mask = words.size() > 2 ? swap_bytes(hex_value(words[2])) : '1;
+      actual = memory.peek(address);
+      difference = (actual ^ expected) & mask;
+      compared++;
+      if (difference == 0) continue;
+      mismatches++;
+      if (mismatches > MISMATCH_PRINTS) continue;
+      $display("[tb] mismatch at %08h: expected %032h got %032h", address, swap_bytes(expected),
+               swap_bytes(actual));
+      for (int word = 0; word < 4; word++) begin
+        if (difference[32*word+:32] == 0) continue;
+        name = locate(address + 4 * word, token);
+        if (name == "") continue;
+        if (token < 0) begin
+          $display("[tb]   %08h %s: expected %0d (%08h) got %0d (%08h)", address + 4 * word, name,
+                   $signed(expected[32*word+:32]), expected[32*word+:32],
+                   $signed(actual[32*word+:32]), actual[32*word+:32]);
+          continue;
+        end
+        for (int half = 0; half < 2; half++) begin
+          if (difference[32*word+16*half+:16] == 0) continue;
+          $display("[tb]   %08h %s %0d: expected %0d (%04h) got %0d (%04h)",
+                   address + 4 * word + 2 * half, name, token + half,
+                   expected[32*word+16*half+:16], expected[32*word+16*half+:16],
+                   actual[32*word+16*half+:16], actual[32*word+16*half+:16]);
+        end
+      end
+    end
+    $fclose(fd);
+    if (mismatches > MISMATCH_PRINTS)
+      $display("[tb] %0d more mismatching lines not shown", mismatches - MISMATCH_PRINTS);
+    return mismatches;
+  endfunction
+
+  // end of test
+
+  task automatic read_counter_registers();
+    string names[5] = '{"cnt_cycles", "cnt_bitlinear", "cnt_busy", "cnt_rd_bytes", "cnt_wr_bytes"};
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned counts[5];
+    bit ok;
+    foreach (names[i]) begin
+      apb_read(REG_COUNTERS + 12'(8 * i), low, ok);
+      if (!ok) return;
+      apb_read(REG_COUNTERS + 12'(8 * i + 4), high, ok);
+      if (!ok) return;
+      counts[i] = {high[15:0], low};
+      $display("METRIC %s=%0d", names[i], counts[i]);
+    end
+    if (counts[3] != memory.bytes_read - read_mark)
+      fail($sformatf("CNT_RD_BYTES %0d, the memory saw %0d", counts[3],
+                     memory.bytes_read - read_mark));
+    if (counts[4] != memory.bytes_written - write_mark)
+      fail($sformatf("CNT_WR_BYTES %0d, the memory saw %0d", counts[4],
+                     memory.bytes_written - write_mark));
+  endtask
+
+  function automatic void finish_test(string reason);
+    int compared;
+    int mismatches;
+    if (finishing) return;
+    finishing = 1'b1;
+    if (reason != "") fail(reason);
+    mismatches = compare_memory(compared);
+    $display("METRIC cycles=%0d", cycle);
+    $display("METRIC bytes_read=%0d", memory.bytes_read);
+    $display("METRIC bytes_written=%0d", memory.bytes_written);
+    $display("METRIC read_bursts=%0d", memory.read_bursts);
+    $display("METRIC write_bursts=%0d", memory.write_bursts);
+    $display("[tb] %0d expect lines compared, %0d mismatching", compared, mismatches);
+    if (mismatches != 0) fail($sformatf("%0d of %0d expect lines mismatch", mismatches, compared));
+    else if (compared == 0) fail("no expect line was compared");
+    if (failure == "") begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", failure);
+      $fatal(1, "case %s", case_dir);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!finishing && axi_errors != 0) finish_test("AXI protocol check, see [axi_chk] above");
+    if (!finishing && apb_errors != 0) finish_test("APB protocol check, see [apb_chk] above");
+    if (!finishing && cycle >= max_cycles)
+      finish_test($sformatf("watchdog at %0d cycles, %0d reads and %0d writes in flight", cycle,
+                            memory.outstanding_reads(), memory.outstanding_writes()));
+  end
+
+  // main sequence
+
+  initial begin
+    string err_file;
+    int seed;
+    int count;
+    bit ok;
+
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("case=%s", case_dir));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_at_write=%d", reset_at_write));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("max_rd_bytes=%d", max_rd_bytes));
+    void'($value$plusargs("max_wr_bytes=%d", max_wr_bytes));
+    if ($test$plusargs("counters")) read_counters = 1'b1;
+    $display("[tb] case %s, build C=%0d H=%0d F=%0d P_ROPE=%0d", case_dir, C_CAP, H_CAP, F_CAP,
+             P_ROPE_CAP);
+
+    count = memory.load({case_dir, "/memory.hex"});
+    if (count < 0) fail($sformatf("cannot open %s/memory.hex", case_dir));
+    else $display("[tb] %0d memory lines loaded", count);
+    load_program({case_dir, "/apb.txt"});
+    load_meta({case_dir, "/meta.txt"});
+    if ($value$plusargs("err_file=%s", err_file)) begin
+      if (memory.load_faults(err_file) < 0) fail($sformatf("cannot open %s", err_file));
+    end else begin
+      void'(memory.load_faults({case_dir, "/errors.txt"}));
+    end
+    if (failure != "") finish_test("");
+
+    repeat (2) @(negedge clk);
+    reset_engine(RESET_CYCLES);
+    run_program(ok);
+
+    // reset under traffic, then the whole program again
+    if (reset_at != 0 || reset_at_write != 0) begin
+      if (!abort_program) begin
+        fail($sformatf("the reset point falls after the program ended at cycle %0d", cycle));
+      end else begin
+        reset_done = 1'b1;
+        abort_program = 1'b0;
+        reset_engine(RESET_CYCLES);
+        irq_waits = 0;
+        ok = failure == "";
+        if (ok) run_program(ok);
+      end
+    end
+
+    // quiet bus and counters
+    if (failure == "") begin
+      wait_cycles(64);
+      if (memory.outstanding_reads() != 0 || memory.outstanding_writes() != 0 || arvalid ||
+          awvalid || wvalid)
+        fail($sformatf("AXI still active after the program: %0d reads, %0d writes in flight",
+                       memory.outstanding_reads(), memory.outstanding_writes()));
+      if (read_counters) read_counter_registers();
+      if (max_rd_bytes != 0 && memory.bytes_read > max_rd_bytes)
+        fail($sformatf("%0d bytes read, at most %0d expected", memory.bytes_read, max_rd_bytes));
+      if (max_wr_bytes != 0 && memory.bytes_written > max_wr_bytes)
+        fail($sformatf("%0d bytes written, at most %0d expected", memory.bytes_written,
+                       max_wr_bytes));
+    end
+    finish_test("");
+  end
+
+endmodule
