@@ -46,6 +46,7 @@ module sn_cmd_fault
   code_e hit_code;
   logic [31:0] hit_detail;
   logic hit_ring_err;
+  logic code_open;
 
   // Pick this cycle's source
   always_comb begin
@@ -85,6 +86,7 @@ module sn_cmd_fault
       fault_ring_err <= 1'b0;
       flush <= 1'b0;
       flush_pending <= 1'b0;
+      code_open <= 1'b0;
     end else begin
       flush <= 1'b0;
       if (!fault && (arm ? hit : (arm_bus && dma_err))) begin
@@ -93,6 +95,14 @@ module sn_cmd_fault
         fault_detail <= hit_detail;
         fault_ring_err <= hit_ring_err;
         flush_pending <= 1'b1;
+        code_open <= fetching && desc_err && !dma_err;
+      end
+
+      // sn_dma reports the response code a few cycles after the errored
+      // beat reaches us, so a descriptor fault takes its code from that report.
+      if (fault && code_open && dma_err) begin
+        fault_code <= dma_err_code;
+        code_open  <= 1'b0;
       end
       if (flush_pending && !flush_hold) begin
         flush_pending <= 1'b0;
