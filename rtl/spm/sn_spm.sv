@@ -398,14 +398,19 @@ module sn_spm #(
   );
 
   // Response pipeline: stage 1 reads the banks, stage 2 has their data
-  logic   [READERS-1:0] rsp_stage1;
-  logic   [READERS-1:0] rsp_stage2;
-  logic   [READERS-1:0] rsp_valid;
+  logic [READERS-1:0] rsp_stage1;
+  logic [READERS-1:0] rsp_stage2;
+  logic [READERS-1:0] rsp_valid;
   array_e [READERS-1:0] rsp_target1;
   array_e [READERS-1:0] rsp_target2;
 
+  // A flush drops the reads still in flight, so a client that was told to
+  // stop never sees a stray response
+  logic flush;
+  assign flush = job.flush;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       rsp_stage1 <= '0;
       rsp_stage2 <= '0;
       rsp_valid  <= '0;

@@ -10,6 +10,7 @@ module sn_spm_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic flush,
 
     input logic [READERS-1:0] rd_fire,
     input logic [READERS-1:0][2:0] rd_target,
@@ -85,13 +86,23 @@ module sn_spm_chk #(
     end
   end
 
+  // Flushes of the last LATENCY cycles, which drop responses in flight
+  logic [LATENCY-1:0] flush_history;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_history <= '0;
+    end else begin
+      flush_history <= {flush_history[LATENCY-2:0], flush};
+    end
+  end
+
   for (genvar port = 0; port < READERS; port++) begin : g_reader
     a_rd_range :
     assert property (@(posedge clk) disable iff (!rst_n) rd_fire[port] |-> rd_in_range[port]);
 
     a_rsp_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_fire[port] |-> ##LATENCY rsp_valid[port]);
+        rd_fire[port] |-> ##LATENCY (rsp_valid[port] || (flush_history != '0)));
 
     a_rsp_requested :
     assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] |-> $past(
@@ -162,7 +173,8 @@ module sn_spm_chk #(
 
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-        expect_valid[port][LATENCY-1] |-> (rsp_data[port] == expect_data[port][LATENCY-1]));
+        (expect_valid[port][LATENCY-1] && rsp_valid[port]) |->
+        (rsp_data[port] == expect_data[port][LATENCY-1]));
   end
 
 endmodule
