@@ -228,15 +228,21 @@ module sn_rnd_quant
   logic [LANES-1:0][NUM_W-1:0] remainder_q[3:LATENCY-1];
   logic [LANES-1:0][QUO_BITS-1:0] quotient_q[3:LATENCY-1];
 
-  function automatic void divide_step(input int bit_index, input logic [AMAX_W-1:0] divisor,
-                                      inout logic [NUM_W-1:0] remainder,
-                                      inout logic [QUO_BITS-1:0] quotient);
+  // Returns the next remainder above the next quotient
+  function automatic logic [NUM_W+QUO_BITS-1:0] divide_step(
+      input int bit_index, input logic [AMAX_W-1:0] divisor, input logic [NUM_W-1:0] remainder,
+      input logic [QUO_BITS-1:0] quotient);
     logic [AMAX_W:0] upper;
+    logic [NUM_W-1:0] next_remainder;
+    logic [QUO_BITS-1:0] next_quotient;
+    next_remainder = remainder;
+    next_quotient = quotient;
     upper = (AMAX_W + 1)'(remainder >> bit_index);
     if (upper >= (AMAX_W + 1)'(divisor)) begin
-      remainder = remainder - (NUM_W'(divisor) << bit_index);
-      quotient[bit_index] = 1'b1;
+      next_remainder = remainder - (NUM_W'(divisor) << bit_index);
+      next_quotient[bit_index] = 1'b1;
     end
+    return {next_remainder, next_quotient};
   endfunction
 
   always_ff @(posedge clk) begin
@@ -244,29 +250,29 @@ module sn_rnd_quant
       logic [NUM_W-1:0] remainder;
       logic [QUO_BITS-1:0] quotient;
       remainder = numerator_q2[lane];
-      quotient  = '0;
-      divide_step(6, beat_q[2].tags.amax, remainder, quotient);
-      divide_step(5, beat_q[2].tags.amax, remainder, quotient);
+      quotient = '0;
+      {remainder, quotient} = divide_step(6, beat_q[2].tags.amax, remainder, quotient);
+      {remainder, quotient} = divide_step(5, beat_q[2].tags.amax, remainder, quotient);
       remainder_q[3][lane] <= remainder;
       quotient_q[3][lane]  <= quotient;
 
       remainder = remainder_q[3][lane];
-      quotient  = quotient_q[3][lane];
-      divide_step(4, beat_q[3].tags.amax, remainder, quotient);
-      divide_step(3, beat_q[3].tags.amax, remainder, quotient);
+      quotient = quotient_q[3][lane];
+      {remainder, quotient} = divide_step(4, beat_q[3].tags.amax, remainder, quotient);
+      {remainder, quotient} = divide_step(3, beat_q[3].tags.amax, remainder, quotient);
       remainder_q[4][lane] <= remainder;
       quotient_q[4][lane]  <= quotient;
 
       remainder = remainder_q[4][lane];
-      quotient  = quotient_q[4][lane];
-      divide_step(2, beat_q[4].tags.amax, remainder, quotient);
-      divide_step(1, beat_q[4].tags.amax, remainder, quotient);
+      quotient = quotient_q[4][lane];
+      {remainder, quotient} = divide_step(2, beat_q[4].tags.amax, remainder, quotient);
+      {remainder, quotient} = divide_step(1, beat_q[4].tags.amax, remainder, quotient);
       remainder_q[5][lane] <= remainder;
       quotient_q[5][lane]  <= quotient;
 
       remainder = remainder_q[5][lane];
-      quotient  = quotient_q[5][lane];
-      divide_step(0, beat_q[5].tags.amax, remainder, quotient);
+      quotient = quotient_q[5][lane];
+      {remainder, quotient} = divide_step(0, beat_q[5].tags.amax, remainder, quotient);
       remainder_q[6][lane] <= remainder;
       quotient_q[6][lane]  <= quotient;
     end
