@@ -4,15 +4,15 @@ module tb_axi_chk (
     input logic clk,
     input logic rst_n,
 
-    input logic [  3:0] awid,
-    input logic [ 31:0] awaddr,
-    input logic [  7:0] awlen,
-    input logic [  2:0] awsize,
-    input logic [  1:0] awburst,
-    input logic [  3:0] awcache,
-    input logic [  2:0] awprot,
-    input logic         awvalid,
-    input logic         awready,
+    input logic [ 3:0] awid,
+    input logic [31:0] awaddr,
+    input logic [ 7:0] awlen,
+    input logic [ 2:0] awsize,
+    input logic [ 1:0] awburst,
+    input logic [ 3:0] awcache,
+    input logic [ 2:0] awprot,
+    input logic        awvalid,
+    input logic        awready,
 
     input logic [127:0] wdata,
     input logic [ 15:0] wstrb,
@@ -20,19 +20,19 @@ module tb_axi_chk (
     input logic         wvalid,
     input logic         wready,
 
-    input logic [  1:0] bresp,
-    input logic         bvalid,
-    input logic         bready,
+    input logic [1:0] bresp,
+    input logic       bvalid,
+    input logic       bready,
 
-    input logic [  3:0] arid,
-    input logic [ 31:0] araddr,
-    input logic [  7:0] arlen,
-    input logic [  2:0] arsize,
-    input logic [  1:0] arburst,
-    input logic [  3:0] arcache,
-    input logic [  2:0] arprot,
-    input logic         arvalid,
-    input logic         arready,
+    input logic [ 3:0] arid,
+    input logic [31:0] araddr,
+    input logic [ 7:0] arlen,
+    input logic [ 2:0] arsize,
+    input logic [ 1:0] arburst,
+    input logic [ 3:0] arcache,
+    input logic [ 2:0] arprot,
+    input logic        arvalid,
+    input logic        arready,
 
     input logic [127:0] rdata,
     input logic [  1:0] rresp,
@@ -71,16 +71,22 @@ module tb_axi_chk (
   // burst attributes
 
   ar_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   arvalid |-> legal_burst(araddr, arlen, arsize, arburst))
-  else flag($sformatf("illegal read burst addr=%08h len=%0d size=%0d burst=%0d",
-                      araddr, arlen, arsize, arburst));
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> legal_burst(
+      araddr, arlen, arsize, arburst
+  ))
+  else
+    flag($sformatf(
+         "illegal read burst addr=%08h len=%0d size=%0d burst=%0d", araddr, arlen, arsize, arburst
+         ));
 
   aw_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   awvalid |-> legal_burst(awaddr, awlen, awsize, awburst))
-  else flag($sformatf("illegal write burst addr=%08h len=%0d size=%0d burst=%0d",
-                      awaddr, awlen, awsize, awburst));
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> legal_burst(
+      awaddr, awlen, awsize, awburst
+  ))
+  else
+    flag($sformatf(
+         "illegal write burst addr=%08h len=%0d size=%0d burst=%0d", awaddr, awlen, awsize, awburst
+         ));
 
   ar_fixed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,30 +107,35 @@ module tb_axi_chk (
   // valid held with a stable payload
 
   ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   arvalid && !arready |=> arvalid && $stable({araddr, arlen, arsize, arburst}))
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {araddr, arlen, arsize, arburst}
+  ))
   else flag("AR dropped or changed before ARREADY");
 
   aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   awvalid && !awready |=> awvalid && $stable({awaddr, awlen, awsize, awburst}))
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awlen, awsize, awburst}
+  ))
   else flag("AW dropped or changed before AWREADY");
 
   w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
   else flag("W dropped or changed before WREADY");
 
   // slave side, a check on the memory model itself
 
   r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rvalid && !rready |=> rvalid && $stable({rdata, rresp, rlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rdata, rresp, rlast}
+  ))
   else flag("memory model dropped R before RREADY");
 
   b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   bvalid && !bready |=> bvalid && $stable(bresp))
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
   else flag("memory model dropped B before BREADY");
 
   // burst bookkeeping and reset behaviour
@@ -134,8 +145,14 @@ module tb_axi_chk (
   always @(posedge clk) begin
     if (!rst_n) begin
       if (reset_cycles != 0 && (arvalid || awvalid || wvalid || rready || bready))
-        flag($sformatf("active during reset: arvalid=%0b awvalid=%0b wvalid=%0b rready=%0b bready=%0b",
-                       arvalid, awvalid, wvalid, rready, bready));
+        flag($sformatf(
+             "active during reset: arvalid=%0b awvalid=%0b wvalid=%0b rready=%0b bready=%0b",
+             arvalid,
+             awvalid,
+             wvalid,
+             rready,
+             bready
+             ));
       reset_cycles++;
       reads_open = 0;
       write_beats.delete();
@@ -148,8 +165,7 @@ module tb_axi_chk (
       if (reads_open > MAX_READS)
         flag($sformatf("%0d read bursts outstanding, at most %0d allowed", reads_open, MAX_READS));
 
-      if (wvalid && write_beats.size() == 0 && !awvalid)
-        flag("write data before its address");
+      if (wvalid && write_beats.size() == 0 && !awvalid) flag("write data before its address");
       if (awvalid && awready) write_beats.push_back(int'(awlen) + 1);
       if (wvalid && wready) begin
         if (write_beats.size() == 0) begin

@@ -7,10 +7,10 @@ module tb_axi_mem
     input logic rst_n,
 
     // write address
-    input  logic [ 31:0] awaddr,
-    input  logic [  7:0] awlen,
-    input  logic         awvalid,
-    output logic         awready,
+    input  logic [31:0] awaddr,
+    input  logic [ 7:0] awlen,
+    input  logic        awvalid,
+    output logic        awready,
 
     // write data
     input  logic [127:0] wdata,
@@ -19,16 +19,16 @@ module tb_axi_mem
     output logic         wready,
 
     // write response
-    output logic [  3:0] bid,
-    output logic [  1:0] bresp,
-    output logic         bvalid,
-    input  logic         bready,
+    output logic [3:0] bid,
+    output logic [1:0] bresp,
+    output logic       bvalid,
+    input  logic       bready,
 
     // read address
-    input  logic [ 31:0] araddr,
-    input  logic [  7:0] arlen,
-    input  logic         arvalid,
-    output logic         arready,
+    input  logic [31:0] araddr,
+    input  logic [ 7:0] arlen,
+    input  logic        arvalid,
+    output logic        arready,
 
     // read data
     output logic [  3:0] rid,
@@ -109,7 +109,9 @@ module tb_axi_mem
     fd = $fopen(path, "r");
     if (fd == 0) return -1;
     count = 0;
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       if ($sscanf(text, "%h %h", address, value) != 2) continue;
       lines[address[31:4]] = swap_bytes(value);
       count++;
@@ -125,7 +127,9 @@ module tb_axi_mem
     fault_t fault;
     fd = $fopen(path, "r");
     if (fd == 0) return -1;
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       split_words(text, words);
       if (words.size() < 4 || words[0][0] == "#") continue;
       fault.resp = words[0] == "DECERR" ? RESP_DECERR : RESP_SLVERR;
@@ -147,8 +151,7 @@ module tb_axi_mem
 
   // Every fault range is inclusive at both ends. A counted fault expires after
   // answering that many bursts, so a later job can read the same bytes cleanly.
-  function automatic logic [1:0] burst_resp(logic [31:0] address, int unsigned beats,
-                                            bit on_read);
+  function automatic logic [1:0] burst_resp(logic [31:0] address, int unsigned beats, bit on_read);
     longint unsigned first = longint'(address);
     longint unsigned last = first + 16 * beats - 1;
     foreach (faults[i]) begin
@@ -191,13 +194,13 @@ module tb_axi_mem
       last_read_due = 0;
       arready <= 1'b0;
       awready <= 1'b0;
-      wready <= 1'b0;
-      rvalid <= 1'b0;
-      rlast <= 1'b0;
-      rresp <= RESP_OKAY;
-      rdata <= '0;
-      bvalid <= 1'b0;
-      bresp <= RESP_OKAY;
+      wready  <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+      rresp   <= RESP_OKAY;
+      rdata   <= '0;
+      bvalid  <= 1'b0;
+      bresp   <= RESP_OKAY;
     end else begin
       cycle++;
 
@@ -224,13 +227,13 @@ module tb_axi_mem
       if (!rvalid || rready) begin
         if (read_queue.size() != 0 && read_queue[0].due <= cycle && !chance(r_gap_pct)) begin
           burst = read_queue[0];
-          rdata <= peek(burst.address + 16 * burst.beat);
-          rresp <= burst.resp;
-          rlast <= burst.beat + 1 == burst.beats;
+          rdata  <= peek(burst.address + 16 * burst.beat);
+          rresp  <= burst.resp;
+          rlast  <= burst.beat + 1 == burst.beats;
           rvalid <= 1'b1;
         end else begin
           rvalid <= 1'b0;
-          rlast <= 1'b0;
+          rlast  <= 1'b0;
         end
       end
 
@@ -251,7 +254,7 @@ module tb_axi_mem
         bytes_written += 16;
         burst = write_queue[0];
         if (burst.resp == RESP_OKAY) begin
-          index = 28'((burst.address + 16 * burst.beat) >> 4);
+          index  = 28'((burst.address + 16 * burst.beat) >> 4);
           merged = peek({index, 4'h0});
           for (int i = 0; i < 16; i++) if (wstrb[i]) merged[8*i+:8] = wdata[8*i+:8];
           lines[index] = merged;
@@ -259,7 +262,7 @@ module tb_axi_mem
         write_queue[0].beat++;
         if (write_queue[0].beat == burst.beats) begin
           response.resp = burst.resp;
-          response.due = cycle + (b_delay == 0 ? 0 : $urandom % (b_delay + 1));
+          response.due  = cycle + (b_delay == 0 ? 0 : $urandom % (b_delay + 1));
           b_queue.push_back(response);
           void'(write_queue.pop_front());
         end
@@ -272,7 +275,7 @@ module tb_axi_mem
       if (bvalid && bready) void'(b_queue.pop_front());
       if (!bvalid || bready) begin
         if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
-          bresp <= b_queue[0].resp;
+          bresp  <= b_queue[0].resp;
           bvalid <= 1'b1;
         end else begin
           bvalid <= 1'b0;

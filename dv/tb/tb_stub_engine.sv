@@ -189,7 +189,7 @@ module tb_stub_engine #(
         if (m_axi_rvalid) begin
           if (m_axi_rresp != 2'b00) code_error <= m_axi_rresp;
           if (beat == 5'd1) begin
-            image <= m_axi_rdata[63:32];
+            image  <= m_axi_rdata[63:32];
             tokens <= m_axi_rdata[95:64];
             logits <= m_axi_rdata[127:96];
           end
@@ -201,8 +201,8 @@ module tb_stub_engine #(
         end
         COPY_AR:
         if (!m_axi_arvalid) begin
-          m_axi_araddr <= image;
-          m_axi_arlen <= 8'd15;
+          m_axi_araddr  <= image;
+          m_axi_arlen   <= 8'd15;
           m_axi_arvalid <= 1'b1;
         end else if (m_axi_arready) begin
           m_axi_arvalid <= 1'b0;
@@ -222,8 +222,8 @@ module tb_stub_engine #(
         end
         COPY_AW:
         if (!m_axi_awvalid) begin
-          m_axi_awaddr <= logits;
-          m_axi_awlen <= 8'd15;
+          m_axi_awaddr  <= logits;
+          m_axi_awlen   <= 8'd15;
           m_axi_awvalid <= 1'b1;
         end else if (m_axi_awready) begin
           m_axi_awvalid <= 1'b0;
@@ -249,8 +249,8 @@ module tb_stub_engine #(
         end
         TOKEN_AW:
         if (!m_axi_awvalid) begin
-          m_axi_awaddr <= tokens;
-          m_axi_awlen <= 8'd0;
+          m_axi_awaddr  <= tokens;
+          m_axi_awlen   <= 8'd0;
           m_axi_awvalid <= 1'b1;
         end else if (m_axi_awready) begin
           m_axi_awvalid <= 1'b0;
@@ -269,8 +269,8 @@ module tb_stub_engine #(
         end
         STATUS_AW:
         if (!m_axi_awvalid) begin
-          m_axi_awaddr <= ring_base + 32'(ring_head) * 64 + 48;
-          m_axi_awlen <= 8'd0;
+          m_axi_awaddr  <= ring_base + 32'(ring_head) * 64 + 48;
+          m_axi_awlen   <= 8'd0;
           m_axi_awvalid <= 1'b1;
         end else if (m_axi_awready) begin
           m_axi_awvalid <= 1'b0;

@@ -261,9 +261,11 @@ module tb_top
       fail($sformatf("cannot open %s", path));
       return;
     end
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       while (text.len() != 0 && (text[text.len()-1] == "\n" || text[text.len()-1] == "\r"))
-        text = text.substr(0, text.len() - 2);
+      text = text.substr(0, text.len() - 2);
       program_lines.push_back(text);
     end
     $fclose(fd);
@@ -284,7 +286,9 @@ module tb_top
     string text;
     fd = $fopen(path, "r");
     if (fd == 0) return;
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       if (text.len() >= 10 && text.substr(0, 9) == "counters=1") read_counters = 1'b1;
     end
     $fclose(fd);
@@ -341,10 +345,32 @@ module tb_top
   endtask
 
   task automatic dump_registers();
-    logic [11:0] addresses[11] = '{REG_CTRL, REG_STATUS, REG_RING_BASE, REG_RING_SIZE, REG_RING_TAIL,
-        REG_RING_HEAD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_CODE, REG_ERR_DETAIL, REG_ERR_SLOT};
-    string names[11] = '{"CTRL", "STATUS", "RING_BASE", "RING_SIZE", "RING_TAIL", "RING_HEAD",
-        "IRQ_STATUS", "IRQ_ENABLE", "ERR_CODE", "ERR_DETAIL", "ERR_SLOT"};
+    logic [11:0] addresses[11] = '{
+        REG_CTRL,
+        REG_STATUS,
+        REG_RING_BASE,
+        REG_RING_SIZE,
+        REG_RING_TAIL,
+        REG_RING_HEAD,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_ERR_CODE,
+        REG_ERR_DETAIL,
+        REG_ERR_SLOT
+    };
+    string names[11] = '{
+        "CTRL",
+        "STATUS",
+        "RING_BASE",
+        "RING_SIZE",
+        "RING_TAIL",
+        "RING_HEAD",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "ERR_CODE",
+        "ERR_DETAIL",
+        "ERR_SLOT"
+    };
     logic [31:0] value;
     bit error;
     bit ok;
@@ -412,7 +438,7 @@ module tb_top
           if (address[11:0] == REG_RING_BASE) ring_base = {data[31:6], 6'h0};
           if (address[11:0] == REG_RING_SIZE) ring_size = data[15:0];
           if (address[11:0] == REG_CTRL && data[2]) begin
-            read_mark = memory.bytes_read;
+            read_mark  = memory.bytes_read;
             write_mark = memory.bytes_written;
           end
         end
@@ -515,8 +541,9 @@ module tb_top
     write_mark = memory.bytes_written;
     apb_access(1'b0, REG_ID, 32'h0, 4'h0, value, error, ok);
     if (!ok || error || value != ID_VALUE)
-      fail($sformatf("ID read in the first cycle after reset: ok=%0b pslverr=%0b data=%08h",
-                     ok, error, value));
+      fail($sformatf(
+           "ID read in the first cycle after reset: ok=%0b pslverr=%0b data=%08h", ok, error, value
+           ));
   endtask
 
   always @(posedge clk) begin
@@ -553,14 +580,21 @@ module tb_top
 
       offset = longint'(address) - longint'(ring_base + 64 * slot);
       if (offset >= 0 && offset < 64)
-        return offset < 48 ? $sformatf("slot %0d descriptor byte %0d", slot, offset) :
-            $sformatf("slot %0d status word %0d", slot, (offset - 48) / 4);
+        return offset < 48 ? $sformatf(
+            "slot %0d descriptor byte %0d", slot, offset
+        ) : $sformatf(
+            "slot %0d status word %0d", slot, (offset - 48) / 4
+        );
       if (vocabulary == 0) continue;
 
       offset = longint'(address) - longint'(logits);
       if (offset >= 0 && offset < 4 * vocabulary * rows)
-        return $sformatf("slot %0d logit row %0d index %0d", slot, offset / (4 * vocabulary),
-                         (offset % (4 * vocabulary)) / 4);
+        return $sformatf(
+            "slot %0d logit row %0d index %0d",
+            slot,
+            offset / (4 * vocabulary),
+            (offset % (4 * vocabulary)) / 4
+        );
 
       offset = longint'(address) - longint'(tokens);
       if (offset >= 0 && offset < 2 * (longint'(prompt) + count + 8)) begin
@@ -590,7 +624,9 @@ module tb_top
       fail($sformatf("cannot open %s/expect.hex", case_dir));
       return 0;
     end
-    while ($fgets(text, fd) > 0) begin
+    while ($fgets(
+        text, fd
+    ) > 0) begin
       split_words(text, words);
       if (words.size() < 2 || words[0][0] == "#") continue;
       address = 32'(hex_value(words[0]));
@@ -646,11 +682,11 @@ module tb_top
       $display("METRIC %s=%0d", names[i], counts[i]);
     end
     if (counts[3] != memory.bytes_read - read_mark)
-      fail($sformatf("CNT_RD_BYTES %0d, the memory saw %0d", counts[3],
-                     memory.bytes_read - read_mark));
+      fail($sformatf(
+           "CNT_RD_BYTES %0d, the memory saw %0d", counts[3], memory.bytes_read - read_mark));
     if (counts[4] != memory.bytes_written - write_mark)
-      fail($sformatf("CNT_WR_BYTES %0d, the memory saw %0d", counts[4],
-                     memory.bytes_written - write_mark));
+      fail($sformatf(
+           "CNT_WR_BYTES %0d, the memory saw %0d", counts[4], memory.bytes_written - write_mark));
   endtask
 
   function automatic void finish_test(string reason);
@@ -681,8 +717,12 @@ module tb_top
     if (!finishing && axi_errors != 0) finish_test("AXI protocol check, see [axi_chk] above");
     if (!finishing && apb_errors != 0) finish_test("APB protocol check, see [apb_chk] above");
     if (!finishing && cycle >= max_cycles)
-      finish_test($sformatf("watchdog at %0d cycles, %0d reads and %0d writes in flight", cycle,
-                            memory.outstanding_reads(), memory.outstanding_writes()));
+      finish_test($sformatf(
+                  "watchdog at %0d cycles, %0d reads and %0d writes in flight",
+                  cycle,
+                  memory.outstanding_reads(),
+                  memory.outstanding_writes()
+                  ));
   end
 
   // main sequence
@@ -739,14 +779,17 @@ module tb_top
       wait_cycles(64);
       if (memory.outstanding_reads() != 0 || memory.outstanding_writes() != 0 || arvalid ||
           awvalid || wvalid)
-        fail($sformatf("AXI still active after the program: %0d reads, %0d writes in flight",
-                       memory.outstanding_reads(), memory.outstanding_writes()));
+        fail($sformatf(
+             "AXI still active after the program: %0d reads, %0d writes in flight",
+             memory.outstanding_reads(),
+             memory.outstanding_writes()
+             ));
       if (read_counters) read_counter_registers();
       if (max_rd_bytes != 0 && memory.bytes_read > max_rd_bytes)
         fail($sformatf("%0d bytes read, at most %0d expected", memory.bytes_read, max_rd_bytes));
       if (max_wr_bytes != 0 && memory.bytes_written > max_wr_bytes)
-        fail($sformatf("%0d bytes written, at most %0d expected", memory.bytes_written,
-                       max_wr_bytes));
+        fail($sformatf("%0d bytes written, at most %0d expected", memory.bytes_written, max_wr_bytes
+             ));
     end
     finish_test("");
   end

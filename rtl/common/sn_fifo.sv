@@ -37,7 +37,7 @@ module sn_fifo #(
     if (!rst_n || flush) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count <= '0;
+      count  <= '0;
     end else begin
       if (push) begin
         wr_ptr <= next_ptr(wr_ptr);
@@ -45,9 +45,11 @@ module sn_fifo #(
       if (pop) begin
         rd_ptr <= next_ptr(rd_ptr);
       end
-      case ({push, pop})
-        2'b10: count <= count + 1'b1;
-        2'b01: count <= count - 1'b1;
+      case ({
+        push, pop
+      })
+        2'b10:   count <= count + 1'b1;
+        2'b01:   count <= count - 1'b1;
         default: count <= count;
       endcase
     end

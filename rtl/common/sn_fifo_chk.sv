@@ -24,7 +24,9 @@ module sn_fifo_chk #(
 
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (out_valid && !out_ready) |=> (out_valid && $stable(out_data)));
+      (out_valid && !out_ready) |=> (out_valid && $stable(
+      out_data
+  )));
 
 endmodule
 

@@ -9,21 +9,7 @@ interface sn_vec_wr_if;
   logic [VWORD_W-1:0] word;
   logic [LANES-1:0][ACT_W-1:0] data;
 
-  modport client(
-      output valid,
-      output region,
-      output row,
-      output word,
-      output data,
-      input ready
-  );
+  modport client(output valid, output region, output row, output word, output data, input ready);
 
-  modport spm(
-      input valid,
-      input region,
-      input row,
-      input word,
-      input data,
-      output ready
-  );
+  modport spm(input valid, input region, input row, input word, input data, output ready);
 endinterface

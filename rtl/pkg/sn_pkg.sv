@@ -30,49 +30,49 @@ package sn_pkg;
   localparam int TRITS_PER_BEAT = 64;
 
   // Field widths
-  localparam int ACT_W = 20;        // persistent activations, signed Q12
+  localparam int ACT_W = 20;  // persistent activations, signed Q12
   localparam int ACT_MAX = 524287;
   localparam int ACT_MIN = -524288;
-  localparam int CODE_W = 8;        // A8 codes in [-127, 127]
-  localparam int AMAX_W = 20;       // A8 maximum m, 1..2^19
-  localparam int ALPHA_W = 18;      // unsigned Q18
-  localparam int GSCALE_W = 18;     // unsigned Q24
-  localparam int NORMW_W = 16;      // signed Q14
-  localparam int ROPE_W = 17;       // signed Q15
-  localparam int TBL_W = 17;        // EXP and SIGMOID entries
+  localparam int CODE_W = 8;  // A8 codes in [-127, 127]
+  localparam int AMAX_W = 20;  // A8 maximum m, 1..2^19
+  localparam int ALPHA_W = 18;  // unsigned Q18
+  localparam int GSCALE_W = 18;  // unsigned Q24
+  localparam int NORMW_W = 16;  // signed Q14
+  localparam int ROPE_W = 17;  // signed Q15
+  localparam int TBL_W = 17;  // EXP and SIGMOID entries
 
   // Operator bounds at the maximum shape
-  localparam int DOT_W = 19;        // BitLinear dot, |a| <= 1376*127 = 174752
-  localparam int SCALE_PROD_W = 56; // a*m*alpha < 2^54.4
-  localparam int RMS_SUM_W = 49;    // u <= 2*512*2^38 + 4295
-  localparam int ROOT_W = 25;       // r <= 2^24
-  localparam int NORM_NUM_W = 38;   // |4*X*w| <= 2^36
+  localparam int DOT_W = 19;  // BitLinear dot, |a| <= 1376*127 = 174752
+  localparam int SCALE_PROD_W = 56;  // a*m*alpha < 2^54.4
+  localparam int RMS_SUM_W = 49;  // u <= 2*512*2^38 + 4295
+  localparam int ROOT_W = 25;  // r <= 2^24
+  localparam int NORM_NUM_W = 38;  // |4*X*w| <= 2^36
   localparam int SCORE_ACC_W = 45;  // |t| <= 32*2^19*2^19 = 2^43
-  localparam int SCORE_W = 32;      // score, signed Q12
-  localparam int SMAX_NUM_W = 44;   // |a| <= 256*65536*2^19 = 2^43
-  localparam int SMAX_DEN_W = 25;   // b <= 256*65536 = 2^24
-  localparam int HEAD_DOT_W = 24;   // |a| <= 512*127^2 = 8258048
-  localparam int LOGIT_W = 32;      // |logit| < 2^30
-  localparam int TOKEN_W = 13;      // token ID <= 8191
+  localparam int SCORE_W = 32;  // score, signed Q12
+  localparam int SMAX_NUM_W = 44;  // |a| <= 256*65536*2^19 = 2^43
+  localparam int SMAX_DEN_W = 25;  // b <= 256*65536 = 2^24
+  localparam int HEAD_DOT_W = 24;  // |a| <= 512*127^2 = 8258048
+  localparam int LOGIT_W = 32;  // |logit| < 2^30
+  localparam int TOKEN_W = 13;  // token ID <= 8191
   localparam int TOPK_ENTRY_W = LOGIT_W + TOKEN_W;
-  localparam int SAMPLE_TOTAL_W = 23; // 40*65536 < 2^22, one bit spare
-  localparam int DIV_NUM_W = 44;    // vector divider numerator, covers norm, A8 and softmax
-  localparam int DIV_DEN_W = 25;    // vector divider divisor
+  localparam int SAMPLE_TOTAL_W = 23;  // 40*65536 < 2^22, one bit spare
+  localparam int DIV_NUM_W = 44;  // vector divider numerator, covers norm, A8 and softmax
+  localparam int DIV_DEN_W = 25;  // vector divider divisor
 
   // Index widths
-  localparam int POS_W = 8;         // window position 0..255
-  localparam int COUNT_W = 9;       // row counts 0..256
-  localparam int SLOT_W = 6;        // block slot 0..63
-  localparam int BCOUNT_W = 7;      // block row count 1..64
+  localparam int POS_W = 8;  // window position 0..255
+  localparam int COUNT_W = 9;  // row counts 0..256
+  localparam int SLOT_W = 6;  // block slot 0..63
+  localparam int BCOUNT_W = 7;  // block row count 1..64
   localparam int LAYER_W = 4;
   localparam int HEAD_W = 4;
-  localparam int DIM_W = 10;        // 0..512
-  localparam int FDIM_W = 11;       // 0..1376
-  localparam int VOCAB_W = 14;      // 0..8192
-  localparam int VWORD_W = 8;       // 8-value word within a row, 0..171
-  localparam int SLICE_W = 6;       // 32-code slice within a row, 0..42
-  localparam int NORM_SEL_W = 5;    // norm index 0..24
-  localparam int SEQ_W = 16;        // token index in the sequence
+  localparam int DIM_W = 10;  // 0..512
+  localparam int FDIM_W = 11;  // 0..1376
+  localparam int VOCAB_W = 14;  // 0..8192
+  localparam int VWORD_W = 8;  // 8-value word within a row, 0..171
+  localparam int SLICE_W = 6;  // 32-code slice within a row, 0..42
+  localparam int NORM_SEL_W = 5;  // norm index 0..24
+  localparam int SEQ_W = 16;  // token index in the sequence
   localparam int ADDR_W = 32;
   localparam int DMA_WORDS_W = 18;  // read request length in 4-byte words
   localparam int DMA_BEATS_W = 16;  // write request length in beats
@@ -93,7 +93,7 @@ package sn_pkg;
   } code_e;
 
   typedef enum logic [1:0] {
-    MODE_GREEDY = 2'd0,
+    MODE_GREEDY  = 2'd0,
     MODE_SAMPLED = 2'd1,
     MODE_SCORING = 2'd2
   } mode_e;
@@ -135,7 +135,7 @@ package sn_pkg;
   // Code regions of the scratchpad
   typedef enum logic {
     CREG_CODEBUF = 1'b0,
-    CREG_FCODES = 1'b1
+    CREG_FCODES  = 1'b1
   } creg_e;
 
   // Tables written by the table loader
