@@ -12,7 +12,7 @@ JOBS ?= $(shell nproc)
 # Shipped builds: the full engine and the cut build used for layout
 CUT_PARAMS := C_CAP=32 H_CAP=4 F_CAP=336 P_ROPE_CAP=32
 RTL_F := rtl/sn_top.f
-BLACKBOX := --blackboxed-module fakeram7_64x256 --blackboxed-module fakeram7_256x256
+BLACKBOX := $(addprefix --blackboxed-module ,fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32)
 CHK_F := rtl/sn_chk.f
 MODEL_F := rtl/sn_models.f
 
@@ -54,8 +54,10 @@ unit:
 	@test -n "$(UNIT)" || { echo "usage: make unit UNIT=name"; exit 2; }
 	@mkdir -p $(BUILD)/unit/$(UNIT)
 	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(BUILD)/unit/$(UNIT); fi
+	@echo "bind tb_$(UNIT) sn_tb_watchdog u_watchdog (.clk(clk));" > $(BUILD)/unit/$(UNIT)/watchdog_bind.sv
 	@$(VERILATOR) $(VFLAGS_SIM) --top-module tb_$(UNIT) -Mdir $(BUILD)/unit/$(UNIT)/obj \
-	  -f dv/unit/$(UNIT)/files.f -o sim > $(BUILD)/unit/$(UNIT)/build.log 2>&1 || \
+	  -f dv/unit/$(UNIT)/files.f dv/unit/sn_tb_watchdog.sv $(BUILD)/unit/$(UNIT)/watchdog_bind.sv \
+	  -o sim > $(BUILD)/unit/$(UNIT)/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1; }
 	@cd $(BUILD)/unit/$(UNIT) && ./obj/sim $(SIM_ARGS) +vectors=. > run.log 2>&1; \
 	  status=$$?; tail -5 run.log; \
@@ -84,3 +86,26 @@ clean:
 # dv/mutants/enabled.txt is applied to a copy of the tree and run
 mutants:
 	$(PYTHON) dv/mutants/run.py --workers 4
+
+SBY ?= sby
+FORMAL_OUT_W := 20 8
+
+.PHONY: formal formal-prove formal-sim
+
+# Formal: the vector divider core against a restoring divider at 12-bit widths,
+# then the same comparison in simulation over every 12-bit operand pair
+formal: formal-prove formal-sim
+
+formal-prove:
+	@mkdir -p $(BUILD)/formal
+	$(SBY) -f --prefix $(BUILD)/formal/div_equiv dv/formal/div_equiv.sby
+
+formal-sim:
+	@set -e; for width in $(FORMAL_OUT_W); do \
+	  dir=$(BUILD)/formal/tb_out$$width; mkdir -p $$dir; \
+	  $(VERILATOR) $(VFLAGS_SIM) --top-module tb_div_equiv -GOUT_W=$$width -Mdir $$dir/obj \
+	    -f dv/formal/files.f -o sim > $$dir/build.log 2>&1 || { tail -40 $$dir/build.log; exit 1; }; \
+	  status=0; $$dir/obj/sim $(SIM_ARGS) > $$dir/run.log 2>&1 || status=$$?; tail -5 $$dir/run.log; \
+	  if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$dir/run.log; then echo "formal-sim OUT_W=$$width: PASS"; \
+	  else echo "formal-sim OUT_W=$$width: FAIL"; exit 1; fi; \
+	done
