@@ -106,6 +106,8 @@ module tb_att;
     return (due > previous) ? due : previous;
   endfunction
 
+  int vector_beat;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -119,7 +121,9 @@ module tb_att;
       kv_due <= 0;
       vec_due <= 0;
       div_due <= 0;
+      vector_beat <= 0;
     end else if (job.flush) begin
+      vector_beat <= 0;
       // The other units drop their work on a flush as well
       kv_queue.delete();
       vec_queue.delete();
@@ -198,6 +202,12 @@ module tb_att;
       if (vdiv.req_valid && vdiv.req_ready) begin
         div_rsp_t rsp;
         longint   den;
+        // One head is one vector of four beats, from first to last
+        if (vdiv.req_first != (vector_beat == 0) || vdiv.req_last != (vector_beat == 3)) begin
+          $fatal(1, "divider vector framing: first %0b last %0b on beat %0d", vdiv.req_first,
+                 vdiv.req_last, vector_beat);
+        end
+        vector_beat <= (vector_beat == 3) ? 0 : vector_beat + 1;
         den = vdiv.req_first ? longint'(vdiv.req_den) : divisor;
         if (vdiv.req_first) divisor <= den;
         if (den < 65536) $fatal(1, "softmax denominator %0d below 65536", den);
