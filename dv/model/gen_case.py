@@ -8,7 +8,7 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from sn_model.case import CaseSpec, JobSpec, build_case  # noqa: E402
+from sn_model.case import ABORT_BOUND, CaseSpec, JobSpec, build_case  # noqa: E402
 from sn_model.image import MATRIX_INDEX, MAXIMUM, REFERENCE, ImageOptions, Shape  # noqa: E402
 from sn_model.jobs import CUT_BUILD, FULL_BUILD  # noqa: E402
 
@@ -69,6 +69,15 @@ def main():
     parser.add_argument("--container-junk", action="store_true")
     parser.add_argument("--reg-checks", action="store_true")
     parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
+    parser.add_argument("--axi-error", choices=("slverr", "decerr"),
+                        help="bus error that ends job 0")
+    parser.add_argument("--axi-error-on", choices=("weight", "write"), default="weight",
+                        help="first trit page of the image, or the logits row of step 1")
+    parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")
+    parser.add_argument("--abort-wait", type=int, default=ABORT_BOUND,
+                        help="cycles allowed from ABORT to the interrupt")
+    parser.add_argument("--image-at-edge", action="store_true",
+                        help="end the image on a page boundary with DECERR above it")
     args = parser.parse_args()
 
     words = args.words
@@ -86,7 +95,9 @@ def main():
         capacity=FULL_BUILD if args.build == "full" else CUT_BUILD,
         ring_size=args.ring_size, doorbell=args.doorbell, skew=args.skew,
         unused_bits=args.unused_bits, reg_checks=args.reg_checks,
-        trace_steps=tuple(args.trace))
+        trace_steps=tuple(args.trace), axi_error=args.axi_error,
+        axi_error_on=args.axi_error_on, abort_after=args.abort_after,
+        abort_wait=args.abort_wait, image_at_edge=args.image_at_edge)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

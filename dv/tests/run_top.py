@@ -66,17 +66,17 @@ def build(config, log):
     return True
 
 
-def read_tests():
+def read_tests(path):
     tests = []
-    with open(TEST_LIST) as handle:
+    with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
             fields = [field.strip() for field in line.split("|")]
             if len(fields) != 5 or fields[1] not in CONFIGS:
-                sys.exit(f"top_tests.txt line {number}: expected name | config | case | "
-                         f"plusargs | expect")
+                sys.exit(f"{os.path.basename(path)} line {number}: expected name | config | "
+                         f"case | plusargs | expect")
             name, config, case, plusargs, expect = fields
             tests.append({"name": name, "config": config, "case": case,
                           "plusargs": plusargs, "expect": expect})
@@ -160,9 +160,18 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the selected tests")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("-j", dest="workers", type=int, default=JOBS)
+    parser.add_argument("--tests", "--list-file", dest="test_list", default=TEST_LIST,
+                        help="test list, dv/tests/top_tests.txt by default")
+    parser.add_argument("--build-dir", help="build and case folder, build/top by default")
     args = parser.parse_args()
 
-    tests = [test for test in read_tests() if not args.select or args.select in test["name"]]
+    # a private build folder keeps parallel runs from rebuilding each other's models
+    global BUILD
+    if args.build_dir:
+        BUILD = os.path.abspath(args.build_dir)
+
+    tests = [test for test in read_tests(args.test_list)
+             if not args.select or args.select in test["name"]]
     if args.list:
         for test in tests:
             print(f"{test['name']:28} {test['config']:5} {test['expect']}")
@@ -186,8 +195,13 @@ def main():
             test = outcome["test"]
             expected = test["expect"] == "pass"
             where = os.path.relpath(outcome["folder"], ROOT)
-            metrics = " ".join(f"{key}={value}" for key, value in outcome["metrics"].items()
-                               if key in ("job_cycles", "bytes_read", "bytes_written"))
+            found = outcome["metrics"]
+            metrics = " ".join(f"{key}={value}" for key, value in found.items()
+                               if key in ("job_cycles", "bytes_read", "bytes_written",
+                                          "cnt_bitlinear", "cnt_busy"))
+            if int(found.get("cnt_bitlinear", 0)):
+                fraction = int(found.get("cnt_busy", 0)) / int(found["cnt_bitlinear"])
+                metrics += f" busy_fraction={fraction:.3f}"
             if outcome["passed"]:
                 label = "PASS" if expected else "XPASS"
                 counts["passed" if expected else "xpassed"] += 1
@@ -198,10 +212,9 @@ def main():
                 log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s): {outcome['reason']}")
                 log(f"       case {where}, log {os.path.relpath(outcome['log'], ROOT)}")
 
-    print(f"{counts['passed'] + counts['xpassed']} passed, {counts['failed']} failed")
     if counts["xfailed"] or counts["xpassed"]:
-        print(f", {counts['xfailed']} xfailed" +
-              (f", {counts['xpassed']} xpassed" if counts["xpassed"] else ""))
+        print(f"known issues: {counts['xfailed']} xfailed, {counts['xpassed']} xpassed")
+    print(f"{counts['passed'] + counts['xpassed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0
 
 

@@ -6,13 +6,15 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .image import ImageOptions, build_image
-from .jobs import (FULL_BUILD, MODE_NAMES, OK, SAMPLED, SCORING, SLOT_BYTES, STATUS_OFFSET,
-                   Descriptor, boundary_word, descriptor_faults, run_job, xorshift_words)
+from .image import ImageOptions, build_image, layout
+from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
+                   SCORING, SLOT_BYTES, STATUS_OFFSET, Descriptor, JobResult, Status, Step,
+                   boundary_word, descriptor_faults, run_job, scoring_windows, xorshift_words)
 from .model import load_model
 
 LINE = 16
 PAGE = 4096
+WORD_MASK = 0xFFFFFFFF
 
 # initial fill of buffers the engine writes or must leave alone
 STATUS_FILL = 0xEE
@@ -43,6 +45,12 @@ VERSION_VALUE = 0x00010000
 ERR_VALID = 1 << 31
 IRQ_DONE = 1
 IRQ_ERROR = 2
+CTRL_ENABLE = 1
+CTRL_ABORT = 2
+
+# the interface bound for an abort when memory answers within 150 cycles
+ABORT_BOUND = 2000
+AXI_CODES = {"slverr": AXI_SLVERR, "decerr": AXI_DECERR}
 
 
 def align(value, step):
@@ -76,6 +84,11 @@ class CaseSpec:
     unused_bits: int = 0            # pattern for descriptor bits the engine ignores
     reg_checks: bool = False
     trace_steps: tuple = ()
+    axi_error: str = None           # slverr or decerr on job 0
+    axi_error_on: str = "weight"    # weight read or logits write of step 1
+    abort_after: int = None         # cycles from the doorbell to ABORT of job 0
+    abort_wait: int = ABORT_BOUND
+    image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
 
 
 class Memory:
@@ -146,6 +159,9 @@ class PlacedJob:
     buffers: dict           # allocated base of tokens, logits, kv and rand
     sizes: dict             # bytes of each buffer the job may use
     result: object = None
+    work: list = None       # invocations that bound the job's run time
+    loose: list = field(default_factory=list)      # (address, bytes) left unchecked
+    status_mask: tuple = (WORD_MASK,) * 4         # per status word
 
 
 def _prompt(spec, shape, seed, index):
@@ -282,6 +298,12 @@ def _expect_lines(job):
     last = max([size["prompt"]] + [index + 1 for index in result.tokens])
     lines += _line_span(base["tokens"], base["tokens"] + 2 * last + LINE)
 
+    # after a fault found before any row is complete, or an abort, the whole
+    # buffers: what the job may not have written still holds its fill
+    if result.status.code in (BAD_TRIT, AXI_SLVERR, AXI_DECERR, ABORTED):
+        lines += _line_span(base["logits"], base["logits"] + size["logits"] + LINE)
+        lines += _line_span(base["tokens"], base["tokens"] + size["tokens"] + LINE)
+
     # K/V only up to its end, random words never
     if size["kv"]:
         lines.append(base["kv"] + align(size["kv"], LINE))
@@ -291,11 +313,11 @@ def _expect_lines(job):
     return lines
 
 
-def _estimate_cycles(shape, result):
+def _estimate_cycles(shape, steps):
     """Generous timeout for the testbench, not a performance target."""
     weight_bytes = shape.L * shape.layer_trits // 4
     cycles = 20000
-    for step in result.steps:
+    for step in steps:
         T = step.end - step.start
         reads = math.ceil(T / 32) * weight_bytes / LINE
         macs = T * shape.L * shape.layer_trits / 2048
@@ -303,6 +325,139 @@ def _estimate_cycles(shape, result):
         head = step.head_rows * shape.V * shape.D / LINE
         cycles += 4 * (reads + macs + attention + head) + 20000
     return int(cycles)
+
+
+def _next_step(job):
+    """The invocation a faulting job was running, as the model numbers them."""
+    d = job.descriptor
+    done = len(job.result.steps)
+    if d.mode == SCORING:
+        windows = scoring_windows(d.P, d.C)
+        if done >= len(windows):
+            return None
+        start, end, first_row = windows[done]
+        return Step(start=start, end=end, head_rows=end - start - first_row)
+    n = d.P + done
+    return Step(start=n - min(n, d.C), end=n)
+
+
+def _work(job):
+    """Invocations run up to the end of the job, the faulting one included.
+
+    A fault cuts its invocation short, so we count it whole and the wait
+    bounds grow with a fault at a later layer or step.
+    """
+    steps = list(job.result.steps)
+    if job.result.status.code not in (OK, ABORTED) and job.sizes["prompt"]:
+        following = _next_step(job)
+        if following is not None and not descriptor_faults(job.descriptor):
+            steps.append(following)
+    return steps
+
+
+def _first_trit_page(image_base, shape):
+    """First 4 KiB boundary inside the trit section of the image."""
+    sections = layout(shape)
+    address = align(image_base + sections.O_T, PAGE)
+    if address + LINE > image_base + sections.O_A:
+        raise ValueError("the trit section holds no 4 KiB boundary, use a larger shape")
+    return address
+
+
+def _inject_axi_error(case, placed, image_base, model_shape):
+    """Turn job 0 into the victim of one bus error. Returns the errors.txt lines.
+
+    A weight read error hits the first burst touching a page boundary of the
+    trit section. Bursts never cross 4 KiB, so that burst starts exactly there.
+    A write error hits the first burst of the logits row of step 1.
+    """
+    code = AXI_CODES[case.axi_error]
+    name = case.axi_error.upper()
+    job = placed[0]
+    normal = job.result
+    if normal.status.code != OK:
+        raise ValueError("the job that takes the bus error must otherwise end OK")
+    d = job.descriptor
+
+    if case.axi_error_on == "weight":
+        address = _first_trit_page(image_base, model_shape)
+        job.work = normal.steps[:1]
+        job.result = JobResult(status=Status(code, detail=address))
+        return [f"{name} {address:08X} {address + LINE - 1:08X} R 1"]
+
+    if len(normal.steps) < 2:
+        raise ValueError("a write error needs two steps in job 0, try another seed or N")
+    row_bytes = 4 * d.V
+    address = d.logits + row_bytes
+    first_token = d.P
+    job.work = normal.steps[:2]
+    job.result = JobResult(
+        status=Status(code, generated=1, detail=address),
+        logits={0: normal.logits[0]},
+        tokens={first_token: normal.tokens[first_token]},
+        steps=normal.steps[:1])
+
+    # Row 1 is cut short and its token may or may not be written before the
+    # error response arrives, so both stay unchecked and GENERATED may be 1 or 2.
+    job.loose += [(address, row_bytes), (d.tokens + 2 * (first_token + 1), 2)]
+    generated_mask = WORD_MASK & ~0x3
+
+    # When rows are whole 16-beat bursts and the buffer starts on a 256-byte
+    # boundary, every plausible burst split starts a burst at the row. Otherwise
+    # the burst touching the row may start below it and DETAIL is not checked.
+    exact = row_bytes % (16 * LINE) == 0 and d.logits % (16 * LINE) == 0
+    job.status_mask = (WORD_MASK, generated_mask, WORD_MASK, WORD_MASK if exact else 0)
+    return [f"{name} {address:08X} {address + LINE - 1:08X} W 1"]
+
+
+def _inject_abort(placed):
+    """Job 0 is aborted part way. Only its code, its detail and its prompt are known."""
+    job = placed[0]
+    d = job.descriptor
+    job.work = []
+    job.result = JobResult(status=Status(ABORTED))
+    job.loose += [(d.logits, job.sizes["logits"]),
+                  (d.tokens + 2 * d.P, job.sizes["tokens"] - 2 * d.P)]
+    job.status_mask = (WORD_MASK, 0, 0, WORD_MASK)
+
+
+def _status_checks(read, job):
+    status = job.result.status
+    detail_mask = job.status_mask[3]
+    read(REG_ERR_CODE, ERR_VALID | status.code, 0x800001FF)
+    read(REG_ERR_DETAIL, status.detail & detail_mask, detail_mask)
+    read(REG_ERR_SLOT, job.slot, 0xFFFF)
+
+
+def _abort_program(case, placed, ring_size, cycles, lines, read, write):
+    """Abort job 0 a fixed time after its doorbell, then run the rest."""
+    victim = placed[0]
+    write(REG_RING_TAIL, 1)
+    lines.append(f"DELAY {case.abort_after}")
+    write(REG_CTRL, CTRL_ABORT)
+    lines.append(f"WAIT_IRQ {case.abort_wait}")
+    lines.append(f"WAIT_IDLE {case.abort_wait}")
+
+    lines.append("# aborted, disabled, error raised and logged")
+    read(REG_CTRL, 0, 0x7)
+    read(REG_STATUS, 0, 0x3)
+    read(REG_RING_HEAD, 1, 0xFFFF)
+    read(REG_IRQ_STATUS, IRQ_ERROR, 0x3)
+    _status_checks(read, victim)
+    write(REG_IRQ_STATUS, 0x3)
+    read(REG_IRQ_STATUS, 0, 0x3)
+
+    lines.append("# the remaining jobs after enabling again")
+    rest = placed[1:]
+    write(REG_CTRL, CTRL_ENABLE)
+    write(REG_RING_TAIL, len(placed) % ring_size)
+    lines.append(f"WAIT_IRQ {cycles}")
+    lines.append(f"WAIT_IDLE {cycles}")
+    codes = [job.result.status.code for job in rest]
+    irq = (IRQ_DONE if OK in codes else 0) | (IRQ_ERROR if any(code != OK for code in codes) else 0)
+    read(REG_IRQ_STATUS, irq, 0x3)
+    write(REG_IRQ_STATUS, 0x3)
+    read(REG_IRQ_STATUS, 0, 0x3)
 
 
 def _apb_program(case, placed, ring_base, ring_size, cycles):
@@ -338,7 +493,10 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
 
     # doorbells, each batch checked and cleared before the next
     count = len(placed)
-    if case.doorbell == "wrap":
+    if case.abort_after is not None:
+        _abort_program(case, placed, ring_size, cycles, lines, read, write)
+        batches = []
+    elif case.doorbell == "wrap":
         batches = [list(range(count - 1)), [count - 1]]
     else:
         batches = [list(range(count))]
@@ -363,10 +521,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
 
     failed = [job for job in placed if job.result.status.code != OK]
     if failed:
-        first = failed[0]
-        read(REG_ERR_CODE, ERR_VALID | first.result.status.code, 0x800001FF)
-        read(REG_ERR_DETAIL, first.result.status.detail, 0xFFFFFFFF)
-        read(REG_ERR_SLOT, first.slot, 0xFFFF)
+        _status_checks(read, failed[0])
         write(REG_ERR_CODE, ERR_VALID)
     read(REG_ERR_CODE, 0, ERR_VALID)
     return lines
@@ -383,13 +538,27 @@ def build_case(case, out_dir):
         raise ValueError("a wrap case uses a ring of exactly as many slots as jobs")
     if case.doorbell != "wrap" and ring_size <= count:
         raise ValueError("the ring needs a free slot beyond the jobs")
+    if case.abort_after is not None and (count < 2 or case.doorbell != "once"):
+        raise ValueError("an abort case needs two jobs or more and a single doorbell")
+    if case.abort_after is not None and case.axi_error:
+        raise ValueError("an abort and a bus error do not go in one case")
 
     memory = Memory()
     memory.add(RING_BASE, SLOT_BYTES * ring_size, 0)
     allocator = Allocator(memory, DATA_BASE, case.skew)
+    errors = []
 
     image = build_image(shape, case.image)
-    image_base = allocator.take(len(image))
+    if case.image_at_edge:
+        # image ends on a page boundary, and the page above it answers DECERR
+        edge = align(DATA_BASE + len(image), PAGE)
+        image_base = edge - align(len(image), LINE)
+        memory.add(image_base, align(len(image), LINE))
+        allocator.cursor = edge + PAGE
+        errors += [f"DECERR {edge:08X} {edge + PAGE - 1:08X} R",
+                   f"DECERR {edge:08X} {edge + PAGE - 1:08X} W"]
+    else:
+        image_base = allocator.take(len(image))
     memory.write(image_base, image)
     model = load_model(image, shape)
 
@@ -400,9 +569,28 @@ def build_case(case, out_dir):
         memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
         job.result = _run(job, memory, image, model, case.capacity, case.trace_steps)
 
+    if case.axi_error:
+        errors += _inject_axi_error(case, placed, image_base, shape)
+    if case.abort_after is not None:
+        _inject_abort(placed)
+    for job in placed:
+        if job.work is None:
+            job.work = _work(job)
+
     final = memory.copy()
     for job in placed:
         _apply(job, final)
+
+    # byte masks of the expect lines
+    care = memory.copy()
+    for data in care.regions.values():
+        data[:] = b"\xff" * len(data)
+    for job in placed:
+        for address, length in job.loose:
+            if length > 0:
+                care.write(address, bytes(length))
+        status = RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET
+        care.write(status, b"".join(mask.to_bytes(4, "little") for mask in job.status_mask))
 
     os.makedirs(out_dir, exist_ok=True)
     memory.write_hex(os.path.join(out_dir, "memory.hex"))
@@ -412,10 +600,19 @@ def build_case(case, out_dir):
         checked += _expect_lines(job)
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
         for address in sorted(set(checked)):
-            data = final.read(address, LINE).hex().upper()
-            handle.write(f"{address:08X} {data} {'FF' * LINE}\n")
+            mask = care.read(address, LINE)
+            if not any(mask):
+                continue
+            data = bytes(a & b for a, b in zip(final.read(address, LINE), mask))
+            handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()}\n")
 
-    cycles = sum(_estimate_cycles(shape, job.result) for job in placed)
+    if errors:
+        with open(os.path.join(out_dir, "errors.txt"), "w") as handle:
+            handle.write("\n".join(errors) + "\n")
+    elif os.path.exists(os.path.join(out_dir, "errors.txt")):
+        os.remove(os.path.join(out_dir, "errors.txt"))
+
+    cycles = sum(_estimate_cycles(shape, job.work) for job in placed)
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
         handle.write("\n".join(_apb_program(case, placed, RING_BASE, ring_size, cycles)) + "\n")
 
@@ -432,7 +629,8 @@ def build_case(case, out_dir):
         "image_base": f"{image_base:08X}",
         "image_bytes": len(image),
         "memory_top": f"{memory.top():08X}",
-        "cycles_bound": cycles,
+        "cycles_bound": cycles + (0 if case.abort_after is None
+                                  else case.abort_after + case.abort_wait),
     }
     with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
         for key, value in meta.items():

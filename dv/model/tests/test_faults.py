@@ -1,0 +1,93 @@
+import pytest
+
+from sn_model.case import PAGE, CaseSpec, JobSpec, build_case
+from sn_model.image import ImageOptions, Shape, layout
+from sn_model.jobs import ABORTED, AXI_DECERR, AXI_SLVERR, OK
+
+SMALL = Shape(L=2, H=1, F=48, V=68, C=8, P_ROPE=8)
+ROWS_OF_BURSTS = Shape(L=1, H=1, F=48, V=192, C=8, P_ROPE=8)
+
+
+def two_jobs(N=3):
+    return [JobSpec(prompt_length=5, N=N, prompt_index=index) for index in range(2)]
+
+
+def read_expect(folder):
+    lines = {}
+    for text in (folder / "expect.hex").read_text().splitlines():
+        address, data, mask = text.split()
+        lines[int(address, 16)] = (bytes.fromhex(data), bytes.fromhex(mask))
+    return lines
+
+
+def status_line(folder, slot):
+    return read_expect(folder)[0x1000 + 64 * slot + 48]
+
+
+def test_weight_read_error(tmp_path):
+    case = CaseSpec(name="weight", shape=SMALL, jobs=two_jobs(), axi_error="slverr",
+                    image=ImageOptions(seed=3))
+    placed = build_case(case, tmp_path)
+    image = placed[0].descriptor.image
+    page = -(-(image + layout(SMALL).O_T) // PAGE) * PAGE
+    assert (tmp_path / "errors.txt").read_text() == f"SLVERR {page:08X} {page + 15:08X} R 1\n"
+    assert [job.result.status.code for job in placed] == [AXI_SLVERR, OK]
+    assert placed[0].result.status.detail == page
+    assert not placed[0].result.logits and not placed[0].result.tokens
+
+    # the whole logits buffer of job 0 still holds its fill
+    expect = read_expect(tmp_path)
+    logits = placed[0].buffers["logits"]
+    size = placed[0].sizes["logits"]
+    for address in range(logits - logits % 16, logits + size, 16):
+        data, mask = expect[address]
+        assert mask == b"\xff" * 16 and set(data) == {0x5A}
+
+    program = (tmp_path / "apb.txt").read_text().splitlines()
+    assert "R 020 00000003 00000003" in program
+    assert "R 028 80000005 800001FF" in program
+    assert f"R 02C {page:08X} FFFFFFFF" in program
+
+
+@pytest.mark.parametrize("shape,skew,exact", [(ROWS_OF_BURSTS, 0, True), (SMALL, 0x70, False)])
+def test_logits_write_error(tmp_path, shape, skew, exact):
+    case = CaseSpec(name="write", shape=shape, jobs=two_jobs(), axi_error="decerr",
+                    axi_error_on="write", skew=skew, image=ImageOptions(seed=4))
+    placed = build_case(case, tmp_path)
+    d = placed[0].descriptor
+    row = d.logits + 4 * d.V
+    assert (tmp_path / "errors.txt").read_text() == f"DECERR {row:08X} {row + 15:08X} W 1\n"
+    assert placed[0].result.status.code == AXI_DECERR
+    assert list(placed[0].result.logits) == [0]
+
+    data, mask = status_line(tmp_path, 0)
+    assert mask[4:8] == bytes.fromhex("FCFFFFFF")
+    assert mask[12:16] == (b"\xff" * 4 if exact else bytes(4))
+    assert row not in read_expect(tmp_path)
+
+
+def test_abort(tmp_path):
+    case = CaseSpec(name="abort", shape=SMALL, jobs=two_jobs(), abort_after=500)
+    placed = build_case(case, tmp_path)
+    assert [job.result.status.code for job in placed] == [ABORTED, OK]
+    data, mask = status_line(tmp_path, 0)
+    assert data[:4] == bytes([ABORTED, 0, 0, 0])
+    assert mask == b"\xff" * 4 + bytes(8) + b"\xff" * 4
+
+    program = (tmp_path / "apb.txt").read_text().splitlines()
+    abort = program.index("W 008 00000002")
+    assert program[abort - 1] == "DELAY 500"
+    assert program[abort + 1] == "WAIT_IRQ 2000"
+    assert "R 008 00000000 00000007" in program
+    assert program.index("W 018 00000002") > abort
+
+
+def test_image_at_edge(tmp_path):
+    shape = Shape(L=4, H=1, F=48, V=68, C=8, P_ROPE=8)
+    case = CaseSpec(name="edge", shape=shape, jobs=[JobSpec(prompt_length=4, N=2)],
+                    image_at_edge=True)
+    placed = build_case(case, tmp_path)
+    end = placed[0].descriptor.image + layout(shape).size
+    assert end % PAGE == 0
+    errors = (tmp_path / "errors.txt").read_text().splitlines()
+    assert errors[0] == f"DECERR {end:08X} {end + PAGE - 1:08X} R"
