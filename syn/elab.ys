@@ -1,0 +1,7 @@
+# Elaboration checks run by make elab after read_slang
+hierarchy -check -top sn_top
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+stat
