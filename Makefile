@@ -23,7 +23,7 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 FORMAT_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test mutants \
+.PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test perf mutants \
   elab clean
 
 all: lint test elab
@@ -69,6 +69,10 @@ unit-all:
 
 top-test:
 	$(PYTHON) dv/tests/run_top.py
+
+# Performance measurements at the maximum shape, outside CI (long runs)
+perf:
+	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200
 
 # Elaboration: Yosys reads the whole design through slang and must find no
 # latch, combinational loop, undriven or multiply driven net

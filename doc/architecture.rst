@@ -105,10 +105,18 @@ listed below. Slots are indices into the block buffers, starting at ``slot``.
      - Logits of the final-norm codes in code buffer slot ``slot``, written to
        ``addr``. ``done_data`` returns the chosen token, the argmax or, in
        sampled generation, the top-40 choice for random word ``rand_word``
-   * - ``OP_SPILL``, ``OP_FILL``
+   * - ``OP_SPILL``
      - spm
      - ``layer``, ``row``, ``count``
-     - Copy K/V records between the bank and the cache (not built yet)
+     - Write the K/V records of positions ``row`` to ``row + count - 1`` from
+       the bank to the cache of layer ``layer``. Done once the last record has
+       been read out of the bank, before its write responses
+   * - ``OP_FILL``
+     - spm
+     - ``layer``, ``row``, ``count``
+     - Read the K/V records of positions ``row`` to ``row + count - 1`` of
+       layer ``layer`` from the cache into the bank. Done once the last record
+       is in the bank
 
 A matmul is complete when ``sn_tmx`` has signalled ``done`` and the epilogue
 sink that received its last beat has pulsed ``last_done`` on its

@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements, the INT-C16 integer contract v1.1 and the plan. Each finding
+below is a failing case they could show, with the fix taken and the test or
+run that covers it. A row whose test does not exist yet says so, and the case
+stands in the known-issues list of the README until it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - Cached prefill with P = 5 at the reference shape while the slave holds
+       AWREADY low for about 3,000 cycles. The layer's spill records are still
+       in the K/V bank when the FFN phase writes F values over the same
+       arrays, so DRAM receives F bits and the next cached decode differs from
+       recompute.
+     - high
+     - A spill counts as done for ordering once its last record has left the
+       bank, and no F store write, fill or K/V store starts before every
+       pending spill is done.
+     - Not built yet: the cache is not used (every step is a full prefill),
+       so no spill exists. The test (cached generation with long AWREADY
+       stalls, compared with recompute) comes with the cache.
+   * - 2
+     - D = 512 with a row of 512 residuals at -524288 gives
+       u = 2^48 + 4295. A 25-bit root returns 2^24, while 24-iteration loops
+       return 2^24 - 1 or 65. With w = 4, R(-2^23, 2^24) = 0 but
+       R(-2^23, 2^24 - 1) = -1.
+     - medium
+     - We keep the contract's definition r = floor(sqrt(u)) and run the root
+       for 25 result bits. It agrees with every 24-iteration form below 2^48.
+     - ``make unit UNIT=nrm``, directed row at u = 2^48 + 4295 with weights of
+       4 mod 16, against the model.
+   * - 3
+     - H = 16, a final A8 row of all 127 against an E8 row of all 127 gives a
+       head dot of 8,258,048, which the contract's s22 wraps. At V = 8192 a
+       top-40 entry with an 8-bit ID stores token 4,100 as 4.
+     - high
+     - Every width is derived at the maximum shape in ``sn_pkg`` (head dot
+       s24, token ID u13, top-40 entry 45 bits and the rest).
+     - ``make unit UNIT=head``: the head dot at 512·127², and sampled rows at
+       V = 8192 with IDs above 255 in the top-40. The top-level tests
+       ``sampled_v1000*`` choose tokens above 255.
+   * - 4
+     - H = 3. The last 64-row panel of the down matrix would read rows 96 to
+       127, past the trits, where a negative embedding byte unpacks as code 3.
+       A valid model ends with BAD_TRIT, or with DECERR at the edge of mapped
+       memory.
+     - high
+     - The last panel of a matrix is clipped to the rows that exist. Rows not
+       fetched are zero, and only fetched trits are checked for code 3.
+     - ``make unit UNIT=mm`` at D = 96, and the top-level tests ``syn_h1``,
+       ``syn_h3``, ``image_edge_h1`` and ``image_edge_h3``. The last two place
+       the image so its last byte sits at the edge of mapped memory, with
+       DECERR just past it.
+   * - 5
+     - Cut build (C = 32, D = 128). The K/V code arrays hold 65,536 bits but a
+       16-row FFN block at F = 336 needs 107,520, so the F store runs past the
+       bank.
+     - high
+     - The FFN block size comes from the bank as built (``ffn_block_rows``:
+       64 at full size, 9 in the cut build) and ``sn_spm`` checks its mapping
+       at elaboration.
+     - Top-level tests ``cut_t16`` and ``cut_t32`` on the cut build.
+   * - 6
+     - Scoring 40 tokens at C = 16 has a window at ids[23:39], starting at
+       byte 46. A 4-byte realigner starts at byte 44, so the engine would run
+       on ids[22:38]. Generation hits it whenever P - C is odd.
+     - high
+     - ``sn_cmd`` reads from the 4-byte boundary below the window and drops
+       the extra leading token.
+     - Top-level tests ``ref_c16_long``, ``ref_c32_slide``, ``gen_c2_odd``
+       and ``score_c16_p40`` (its last window starts at token 23).
+   * - 7
+     - Prefill at T = 256 and the maximum shape. A paired gate and up panel
+       yields 2,048 gate values in 1,024 array cycles, but one SIGMOID macro
+       gives one lookup a cycle, so the array is busy only about 66% of
+       BitLinear cycles.
+     - high
+     - ``sn_ffn`` holds four SIGMOID copies, so the gate and up drain runs at
+       eight values per cycle.
+     - ``make perf``, ``prefill_max_l1_t256``: 95.9% busy with one layer of
+       the maximum shape. The twelve-layer run is listed in the README until
+       it has finished.
+   * - 8
+     - Cached decode at the maximum shape. A head with one burst of room gets
+       1.5 bytes per cycle, so a token takes about 2.7M cycles against a budget
+       of 1.35M.
+     - medium
+     - A full-rate client needs 150 beats of room, and ``sn_head`` has a 4 KiB
+       E8 landing buffer.
+     - The cached decode measurement at the maximum shape, not run yet.
+   * - 9
+     - T = 255. The last block has 63 rows, so the accumulator row parity
+       wraps from an even row to row 0 and a read and a write-back meet in one
+       single-port bank. An update is lost or the array stalls.
+     - medium
+     - The accumulator read-modify-write completes every cycle at every block
+       size, odd ones included.
+     - ``make unit UNIT=mm`` with blocks of 1, 3, 31 and 63 rows and an
+       assertion that no update is dropped.
+   * - 10
+     - RMSNorm at D other than 128. The contract writes
+       u = 2 ΣX² + 4295, where the 2 looks like 256/D folded for the
+       reference shape. A constant row of X = 4096 with w = 16384 gives
+       H = 4096 at D = 128 but H = 2048 at D = 512, while the RMS of a
+       constant row does not depend on D.
+     - high
+     - Still open. The contract is the only binding text and it writes the
+       constant 2 for the operator, so the engine and the model follow it at
+       every D. The customer's tools at other widths could not be consulted,
+       so the case is in the known-issues list until they confirm the rule.
+     - None yet. The rule is one constant in ``sn_nrm`` and one in the model.
+   * - 11
+     - Two jobs queued and the host asleep on ``irq``. The first descriptor
+       read returns DECERR. The plan only logged the error and halted the ring,
+       with no interrupt, no head advance and no defined restart, so the host
+       never wakes. A failed status write is worse, because a retry reruns a
+       job whose tokens are already in memory.
+     - high
+     - A failed descriptor read writes a status block with the AXI code and
+       the slot address, raises ``ERROR`` and advances the head. A failed
+       status write records the code in the error log with ``RING_ERR`` set,
+       raises ``ERROR`` and advances the head. The ring never halts on its own
+       and no job runs twice.
+     - ``make unit UNIT=cmd`` and the top-level tests ``ring_desc_decerr``
+       and ``ring_status_slverr``. The tests ``axi_slverr_weight`` and
+       ``axi_decerr_weight`` cover errors on weight reads.

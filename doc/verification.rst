@@ -1,0 +1,148 @@
+Verification
+============
+
+The engine is checked against one transaction-level reference model, a Python
+implementation of the INT-C16 integer contract v1.1 generalized to every shape
+of ``interface.rst``. The model and the top-level tests were written from the
+specification alone, without the RTL. Expected values always come from the
+model or from an implementation written independently of the design, never
+from the design itself.
+
+Reference model
+---------------
+
+``dv/model/sn_model`` holds the model. Every rounding uses the contract's R on
+Python integers, and numpy int64 is used only where the operand bound is below
+2^63 (each such site states its bound and checks it at run time). The model
+reads an image the way the engine does, ignoring the bits of a container above
+the field width, and runs the contract's state schedule: the whole prefix K/V
+of a layer first, then each query row in order. ``jobs.py`` runs greedy,
+sampled and scoring jobs on the ring exactly as ``interface.rst`` describes
+them, and predicts the status block, including BAD_DESCRIPTOR, BAD_TOKEN and
+BAD_TRIT.
+
+The model's own tests (``make model-test``) check every R site against a
+brute-force definition for every sign and tie, the corner values of the
+requirements (ties with 2r = d and negative numerators at each divisor, an
+all-zero vector with m = 1, residuals at +524287 and -524288, score deltas
+giving j of 1024 and 1025, dequantization that needs the clamp), the layout
+of the reference shape (283,804 bytes and the contract's offsets), the tables,
+the window rules, and a second, scalar model that agrees with the vectorized
+one bit for bit.
+
+Test cases
+----------
+
+``dv/model/gen_case.py`` writes one case directory per test at test time. The
+images are random: ternary codes, E8 codes including negative values, scales,
+norm weights, EXP and SIGMOID from the contract's offline definitions, and cos
+and sin from the rule in ``interface.rst``, all evaluated with the decimal
+module. A ``stress`` profile drives activations to saturation and score
+deltas past 1024, and makes every argmax a tie.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``memory.hex``
+     - Initial memory: ring, descriptors, tokens, model image, guard bytes
+   * - ``apb.txt``
+     - Host program: register writes and reads with expected values, waits
+       for ``irq`` and idle
+   * - ``expect.hex``
+     - Expected memory after the run, with a byte mask: every logit row, every
+       token, every status block and the guard line after each buffer
+   * - ``meta.txt``
+     - Shape, mode and bounds for the testbench log
+
+Top-level testbench
+-------------------
+
+``dv/tb/tb_top.sv`` is module-based SystemVerilog on Verilator with assertions
+on. It connects ``sn_top`` to an AXI4 memory model with configurable latency,
+jitter, backpressure on every ready, gaps in R and delayed B, and error
+responses on chosen address ranges. The memory model checks the AXI rules
+that ``interface.rst`` states (INCR, 16-byte beats, at most 16 beats, no 4 KiB
+crossing, stable payloads, nothing valid during reset). APB4 tasks run
+``apb.txt``, a cycle watchdog bounds each test, and the scoreboard compares
+every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
+model in mid-traffic and runs the whole program again, with an APB access in
+the first cycle after reset.
+
+``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
+generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test
+marked ``xfail`` runs and is reported, but its failure is a known issue listed
+in the README and does not fail the run.
+
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own in ``dv/unit``, each with
+expected values from a Python generator or testbench functions written from
+the contract.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Units
+     - Main cases
+   * - ``dma``
+     - sn_dma
+     - Random traffic from every client, latency up to 150 cycles,
+       backpressure, errors, flush and reset in mid-traffic, read throughput
+   * - ``csr``
+     - sn_csr
+     - Reset values, access types, PSLVERR, ring rules, W1C against a
+       same-cycle event, abort, access in the first cycle after reset
+   * - ``cmd``
+     - sn_cmd
+     - Exact operation sequences for generation and scoring, every descriptor
+       check, faults, aborts, ring access errors
+   * - ``mm``
+     - sn_wld, sn_tmx
+     - Panels and blocks against a model, odd block sizes, clipped last panels,
+       paired gate and up, code 3, table loads
+   * - ``rnd``
+     - sn_rnd
+     - Every rounding site at every tie and sign, scale and quantize stages at
+       the bounds, the vector divider with both clients
+   * - ``rope``
+     - sn_rope
+     - Random heads and positions, bypass order
+   * - ``ffn``
+     - sn_ffn
+     - Residual saturation both ways, SiLU at j of 1023, 1024 and beyond,
+       negative gates, Q pass-through
+   * - ``nrm``
+     - sn_nrm
+     - Random rows, the row at u = 2^48 + 4295, an all-zero row, A8 over A and F
+   * - ``head``
+     - sn_head
+     - Embedding, logits and argmax at V = 192 and 8192, the head dot at its
+       maximum, ties
+   * - ``sample``
+     - sn_head_sample
+     - Top-40 order with ties, words 0 and 2^32-1, xorshift32 words, targets on
+       a cumulative boundary
+   * - ``spm``
+     - sn_spm
+     - Every port against a model array, ordering, the F store in place, both
+       builds
+   * - ``att``
+     - sn_att
+     - Heads at H = 3, 4 and 16, causal mask, j of 1024 and 1025, the clamp
+
+Mutants
+-------
+
+``dv/mutants/draw.py`` draws one-line faults with ``shuf`` across the units,
+half in control logic, and picks each fault from a fixed list of operators.
+A line counts as control when it lies in the sequencer, bus or register units
+or names a handshake, state, counter or flag, and as data otherwise.
+The table ``dv/mutants/mutants.tsv`` is committed before any run. A row leaves
+it only if it does not build or its line is gone, and later draws only add
+rows. ``make mutants`` applies each row whose test is listed in
+``dv/mutants/enabled.txt`` to a copy of the tree and runs that test. These are
+deliberate test bugs, never switches in the product.

@@ -1,0 +1,112 @@
+# Sarria-NPU
+
+Sarria-NPU is an integer inference engine for ternary-weight transformer
+language models, bit-exact to the INT-C16 integer contract v1.1 at every shape
+its descriptor allows (up to 12 layers, width 512, FFN 1,376, 16 heads of 32, a
+vocabulary of 8,192 and a context of 256). The host posts job descriptors in a
+ring over APB4, and the engine reads weights and tokens and writes logits,
+tokens and completions over a 128-bit AXI4 master. Everything runs on one
+clock, targeted at 450 MHz on ASAP7.
+
+```
+              APB4                                      AXI4 master
+               |                                             |
+          +---------+  ring  +---------+   bus clients  +---------+
+  irq <---| sn_csr  |<------>| sn_cmd  |<-------------->| sn_dma  |
+          +---------+        +---------+                +---------+
+                                  | operations   weights, tables, E8 rows,
+                                  v              tokens, logits, K/V records
+  +---------+ tiles +---------+ sums +---------+   +---------+   +---------+
+  | sn_wld  |------>| sn_tmx  |----->| sn_rnd  |-->| sn_rope |-->| sn_rnd  |
+  +---------+       +---------+      | scale   |   +---------+   | quantize|
+   | tables              ^ codes     +---------+                 +---------+
+   v                     |                           K/V codes |      | Q, O,
+  EXP, SIGMOID, cos,     |                                     v      v gate, up,
+  sin, alpha, norms +---------------------------------------------+ +---------+
+                    | sn_spm: X prefix, H, A, F store, codes, K/V |<| sn_ffn  |
+                    +---------------------------------------------+ +---------+
+                       ^  vector ports       ^            ^
+                  +---------+          +---------+   +---------+
+                  | sn_nrm  |<-divider>| sn_att  |   | sn_head |
+                  +---------+  (rnd)   +---------+   +---------+
+```
+
+## Features
+
+- Greedy generation, sampled generation (exact top-40 and cumulative choice
+  on host-supplied random words) and scoring, from a ring of 64-byte
+  descriptors. A 16-byte status block is written back after every data write
+  of the job has its response, then the ring head advances and `irq` rises.
+- Any shape inside the limits of `doc/interface.rst`, with the model image laid
+  out as the contract's blob generalized to the shape. The reference shape
+  (L=5, D=128, F=336, H=4, V=192) runs unchanged.
+- A 64x32 ternary array on 8-bit codes, weight-stationary over blocks of up to
+  64 rows, fed by double-buffered weight panels that prefetch across matmuls.
+- Exact rounding everywhere: constant divisors by reciprocal multiply and
+  variable divisors by one reciprocal per vector with quotient and remainder
+  correction. The corrected divider is proved equal to a restoring divider at
+  12-bit widths.
+- Faults end the job with a coded completion after the bus drains: bad
+  descriptor, bad token, trit code 3, SLVERR, DECERR and abort. The ring never
+  halts on its own.
+- About 670 KiB of scratchpad in SRAM macros behind one wrapper, and a cut
+  build (context 32, 4 heads, FFN 336) for layout.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | SystemVerilog RTL, one folder per unit. File lists `sn_top.f` (the design), `sn_chk.f` (bound assertion checkers) and `sn_models.f` (simulation models of the SRAM macros) |
+| `dv/model/` | Python integer model of the contract and the test-case generator |
+| `dv/tb/` | Top-level testbench: AXI4 memory model, APB4 program runner, scoreboard |
+| `dv/unit/` | Unit testbenches of the hardest units |
+| `dv/formal/` | Divider equivalence proof and its simulation twin |
+| `dv/tests/` | Top-level and performance test lists, runner, `cases/` for inputs written here |
+| `dv/mutants/` | Mutant table, its draw script and runner |
+| `doc/` | Interface specification, microarchitecture, verification and design review |
+| `include/` | Register header for software |
+| `syn/` | Elaboration script |
+
+## Running
+
+The test command is:
+
+```
+make lint test elab
+```
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the full and cut builds, and the Verible format check |
+| `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
+| `make elab` | Yosys reads both builds through slang and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proof of the vector divider core against a restoring divider at 12-bit widths, and the same comparison in simulation over every 12-bit operand pair |
+| `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
+| `make perf` | The performance measurements at the maximum shape (long, outside CI) |
+
+`.ci/run` installs what is missing, then runs `make lint test elab`,
+`make formal` and `make mutants`. Test inputs that the project writes are in
+`dv/tests/cases/`. Large images are generated at test time under `build/`.
+
+## Measured results
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Logits and tokens equal to the model | every one | every one in the top-level list | `make test` |
+| Array busy in BitLinear cycles, prefill at T=256, H=16, F=1376, V=8192, one layer | at least 70% | 95.9% (395,264 of 412,064) | `make perf` (`prefill_max_l1_t256`) |
+| Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
+| Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
+| Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
+
+## Known issues
+
+| Item | Reason |
+| --- | --- |
+| Cached decode | The K/V spill and fill are not built. Every generation step runs a full prefill of its window, which gives the same results, so the cached decode target is not measured |
+| Clock | No synthesis has been run, so 450 MHz is not measured and `make synth` and `make pnr` do not exist yet |
+| Prefill target at twelve layers | Measured at one layer of the maximum shape only. The run with all twelve layers has not finished |
+| Coverage | `make coverage` is not built, so line, branch and cover-point figures are not measured |
+| RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
+| Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
+| SCORED after a failed logits write | A scoring row is counted when the head finishes it, so a row whose logits write later fails is still counted |
+| Token write at a fault | A fault that arrives while a token write waits in the DMA write buffer can drop that write, while GENERATED may already count the token. Found by reading the fault path, not by a test |
