@@ -21,6 +21,7 @@ rtl/rnd/sn_rnd_vdiv_chk.sv
 rtl/rope/sn_rope_chk.sv
 rtl/spm/sn_spm_bank_chk.sv
 rtl/spm/sn_spm_chk.sv
+rtl/spm/sn_spm_spill_chk.sv
 rtl/tmx/sn_tmx_acc_chk.sv
 rtl/tmx/sn_tmx_chk.sv
 rtl/wld/sn_wld_fetch_chk.sv

@@ -80,6 +80,8 @@ module sn_cmd
   logic run_valid;
   logic run_prefill;
   logic run_last_only;
+  logic run_decode;
+  logic run_spill;
   logic [COUNT_W-1:0] run_rows;
   logic [COUNT_W-1:0] run_head_first;
   logic run_done;
@@ -97,6 +99,7 @@ module sn_cmd
   logic nrm_valid;
   logic att_valid;
   logic head_valid;
+  logic spm_valid;
 
   // Bus clients of the two owners
   logic ring_rd_valid;
@@ -278,6 +281,7 @@ module sn_cmd
       .count(count),
       .scoring_mode(shape.mode == MODE_SCORING),
       .sampled_mode(shape.mode == MODE_SAMPLED),
+      .kv_mode(shape.kv_en),
       .window_cap(shape.c),
       .vocab(shape.v),
       .tokens_base(shape.tokens_base),
@@ -291,6 +295,8 @@ module sn_cmd
       .run_valid(run_valid),
       .run_prefill(run_prefill),
       .run_last_only(run_last_only),
+      .run_decode(run_decode),
+      .run_spill(run_spill),
       .run_rows(run_rows),
       .run_head_first(run_head_first),
       .run_done(run_done),
@@ -333,6 +339,8 @@ module sn_cmd
       .run_valid(run_valid),
       .run_prefill(run_prefill),
       .run_last_only(run_last_only),
+      .run_decode(run_decode),
+      .run_spill(run_spill),
       .run_rows(run_rows),
       .run_head_first(run_head_first),
       .layers(shape.layers),
@@ -362,6 +370,10 @@ module sn_cmd
       .head_ready(op_head.ready),
       .head_op_done(op_head.done),
       .head_data(op_head.done_data[TOKEN_W-1:0]),
+      .spm_valid(spm_valid),
+      .spm_ready(op_spm.ready),
+      .spm_done(op_spm.done),
+      .bus_wr_idle(dma_ctl.wr_idle),
       .sink_kv_done(sink_kv.last_done),
       .sink_ffn_done(sink_ffn.last_done)
   );
@@ -378,9 +390,8 @@ module sn_cmd
   assign op_head.valid = head_valid;
   assign op_head.op = op;
 
-  // Spill and fill are not issued yet
-  assign op_spm.valid = 1'b0;
-  assign op_spm.op = '0;
+  assign op_spm.valid = spm_valid;
+  assign op_spm.op = op;
 
   // Bus select
   assign dma_rd.req_valid = fetching ? ring_rd_valid : job_rd_valid;

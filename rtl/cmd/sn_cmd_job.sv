@@ -1,4 +1,5 @@
-// Job loop: generation steps or scoring windows around one prefill each.
+// Job loop: generation steps or scoring windows around one prefill each, or
+// with the K/V cache a cached decode for each step whose window only grew.
 // The window's tokens live in a circular buffer. A window is read from the
 // sequence once (every window in scoring, the first step in generation) and
 // each generated token is appended to it after its one-beat write has been
@@ -22,6 +23,7 @@ module sn_cmd_job
     input logic [SEQ_W-1:0] count,
     input logic scoring_mode,
     input logic sampled_mode,
+    input logic kv_mode,
     input logic [COUNT_W-1:0] window_cap,
     input logic [VOCAB_W-1:0] vocab,
     input logic [ADDR_W-1:0] tokens_base,
@@ -39,6 +41,8 @@ module sn_cmd_job
     output logic run_valid,
     output logic run_prefill,
     output logic run_last_only,
+    output logic run_decode,
+    output logic run_spill,
     output logic [COUNT_W-1:0] run_rows,
     output logic [COUNT_W-1:0] run_head_first,
     input logic run_done,
@@ -120,6 +124,8 @@ module sn_cmd_job
   state_e run_entry;
   logic scoring;
   logic sampled;
+  logic cached;
+  logic window_grew;
   logic [COUNT_W-1:0] window_size;
 
   // Window
@@ -212,6 +218,11 @@ module sn_cmd_job
   assign run_valid = (state == J_RUN) || ((state == J_SHAPE) && shape_done);
   assign run_prefill = (state == J_RUN);
   assign run_last_only = !scoring;
+
+  // Cache rules: reuse after a step that only grew the window, and spill
+  // only while the next step can still grow it
+  assign run_decode = cached && window_grew;
+  assign run_spill = cached && (window_rows < window_size);
   assign run_rows = window_rows;
   assign run_head_first = head_first;
   assign done = (state == J_DONE);
@@ -292,6 +303,17 @@ module sn_cmd_job
         J_DONE: state <= J_IDLE;
         default: state <= J_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cached <= 1'b0;
+      window_grew <= 1'b0;
+    end else begin
+      if (state == J_SHAPE) cached <= kv_mode && !scoring_mode;
+      if (state == J_GEN_INIT) window_grew <= 1'b0;
+      if (state == J_APPEND) window_grew <= (window_rows != window_size);
     end
   end
 

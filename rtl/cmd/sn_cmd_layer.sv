@@ -1,9 +1,11 @@
-// Operation issue for one prefill of the window, or the job's table load.
-// Each state issues one operation of the job loop. An operation that reads
-// results of earlier ones waits until every issued operation has completed,
-// which we track with one pending count per unit and per epilogue sink.
-// Matmuls go to the loader without that wait so it can prefetch panels, and
-// consecutive embeds, attends and the K to V pair follow each other directly.
+// Operation issue for one prefill or cached decode of the window, or the
+// job's table load. Each state issues one operation of the job loop. An
+// operation that reads results of earlier ones waits until every issued
+// operation has completed, which we track with one pending count per unit and
+// per epilogue sink. Matmuls go to the loader without that wait so it can
+// prefetch panels, and consecutive embeds, attends and the K to V pair follow
+// each other directly. A cached decode runs only the last row, after a fill
+// of the layer's earlier positions from the cache.
 module sn_cmd_layer
   import sn_pkg::*;
 #(
@@ -17,6 +19,8 @@ module sn_cmd_layer
     input logic run_valid,
     input logic run_prefill,
     input logic run_last_only,
+    input logic run_decode,
+    input logic run_spill,
     input logic [COUNT_W-1:0] run_rows,
     input logic [COUNT_W-1:0] run_head_first,
     input logic [LAYER_W:0] layers,
@@ -52,6 +56,10 @@ module sn_cmd_layer
     input logic head_ready,
     input logic head_op_done,
     input logic [TOKEN_W-1:0] head_data,
+    output logic spm_valid,
+    input logic spm_ready,
+    input logic spm_done,
+    input logic bus_wr_idle,
     input logic sink_kv_done,
     input logic sink_ffn_done
 );
@@ -74,6 +82,8 @@ module sn_cmd_layer
     S_KV_NORM,
     S_KV_K,
     S_KV_V,
+    S_KV_SPILL,
+    S_FILL,
     S_ATT_NORM,
     S_ATT_Q,
     S_ATT_ATTEND,
@@ -113,6 +123,12 @@ module sn_cmd_layer
   logic [TOKEN_W-1:0] token;
   logic wld_taken;
   logic tmx_taken;
+  logic decode;
+  logic spill_en;
+  logic [COUNT_W-1:0] phase_first;
+  logic [COUNT_W-1:0] fill_row;
+  logic [COUNT_W-1:0] fill_left;
+  logic [BCOUNT_W-1:0] fill_rows;
 
   // Pending completions
   logic [PEND_W-1:0] pend_wld;
@@ -122,6 +138,8 @@ module sn_cmd_layer
   logic [PEND_W-1:0] pend_head;
   logic [PEND_W-1:0] pend_kv;
   logic [PEND_W-1:0] pend_ffn;
+  logic [PEND_W-1:0] pend_fill;
+  logic [PEND_W-1:0] pend_spill;
   logic [PEND_W-1:0] pend_wld_next;
   logic [PEND_W-1:0] pend_tmx_next;
   logic [PEND_W-1:0] pend_nrm_next;
@@ -129,14 +147,18 @@ module sn_cmd_layer
   logic [PEND_W-1:0] pend_head_next;
   logic [PEND_W-1:0] pend_kv_next;
   logic [PEND_W-1:0] pend_ffn_next;
+  logic [PEND_W-1:0] pend_fill_next;
+  logic [PEND_W-1:0] pend_spill_next;
   logic all_idle;
   logic vector_idle;
+  logic spill_idle;
 
   logic wld_take;
   logic tmx_take;
   logic nrm_take;
   logic att_take;
   logic head_take;
+  logic spm_take;
   logic tmx_to_kv;
   logic matmul_taken;
   logic [COUNT_W-1:0] phase_rows;
@@ -147,6 +169,7 @@ module sn_cmd_layer
   assign nrm_take = nrm_valid && nrm_ready;
   assign att_take = att_valid && att_ready;
   assign head_take = head_valid && head_ready;
+  assign spm_take = spm_valid && spm_ready;
   assign tmx_to_kv = (op.matrix == MAT_K) || (op.matrix == MAT_V);
   assign matmul_taken = (wld_taken || wld_take) && (tmx_taken || tmx_take);
   assign last_layer = ({1'b0, layer} == layers - 1'b1);
@@ -160,13 +183,20 @@ module sn_cmd_layer
   end
 
   // Pending counts
-  assign pend_wld_next  = pend_wld + PEND_W'(wld_take) - PEND_W'(wld_done);
-  assign pend_tmx_next  = pend_tmx + PEND_W'(tmx_take) - PEND_W'(tmx_done);
-  assign pend_nrm_next  = pend_nrm + PEND_W'(nrm_take) - PEND_W'(nrm_done);
-  assign pend_att_next  = pend_att + PEND_W'(att_take) - PEND_W'(att_done);
+  assign pend_wld_next = pend_wld + PEND_W'(wld_take) - PEND_W'(wld_done);
+  assign pend_tmx_next = pend_tmx + PEND_W'(tmx_take) - PEND_W'(tmx_done);
+  assign pend_nrm_next = pend_nrm + PEND_W'(nrm_take) - PEND_W'(nrm_done);
+  assign pend_att_next = pend_att + PEND_W'(att_take) - PEND_W'(att_done);
   assign pend_head_next = pend_head + PEND_W'(head_take) - PEND_W'(head_op_done);
-  assign pend_kv_next   = pend_kv + PEND_W'(tmx_take && tmx_to_kv) - PEND_W'(sink_kv_done);
-  assign pend_ffn_next  = pend_ffn + PEND_W'(tmx_take && !tmx_to_kv) - PEND_W'(sink_ffn_done);
+  assign pend_kv_next = pend_kv + PEND_W'(tmx_take && tmx_to_kv) - PEND_W'(sink_kv_done);
+  assign pend_ffn_next = pend_ffn + PEND_W'(tmx_take && !tmx_to_kv) - PEND_W'(sink_ffn_done);
+
+  // Spills and fills are never open together, so a done belongs to the kind
+  // that is open
+  assign pend_fill_next = pend_fill + PEND_W'(spm_take && state == S_FILL) -
+      PEND_W'(spm_done && pend_fill != '0);
+  assign pend_spill_next = pend_spill + PEND_W'(spm_take && state == S_KV_SPILL) -
+      PEND_W'(spm_done && pend_fill == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || halt) begin
@@ -177,8 +207,11 @@ module sn_cmd_layer
       pend_head <= '0;
       pend_kv <= '0;
       pend_ffn <= '0;
+      pend_fill <= '0;
+      pend_spill <= '0;
       all_idle <= 1'b1;
       vector_idle <= 1'b1;
+      spill_idle <= 1'b1;
     end else begin
       pend_wld <= pend_wld_next;
       pend_tmx <= pend_tmx_next;
@@ -187,10 +220,13 @@ module sn_cmd_layer
       pend_head <= pend_head_next;
       pend_kv <= pend_kv_next;
       pend_ffn <= pend_ffn_next;
+      pend_fill <= pend_fill_next;
+      pend_spill <= pend_spill_next;
       vector_idle <= (pend_nrm_next == '0) && (pend_att_next == '0) && (pend_head_next == '0);
       all_idle <= (pend_nrm_next == '0) && (pend_att_next == '0) && (pend_head_next == '0) &&
           (pend_wld_next == '0) && (pend_tmx_next == '0) && (pend_kv_next == '0) &&
-          (pend_ffn_next == '0);
+          (pend_ffn_next == '0) && (pend_fill_next == '0);
+      spill_idle <= (pend_spill_next == '0);
     end
   end
 
@@ -205,6 +241,7 @@ module sn_cmd_layer
     nrm_valid = 1'b0;
     att_valid = 1'b0;
     head_valid = 1'b0;
+    spm_valid = 1'b0;
     case (state)
       S_TABLES: begin
         op = '0;
@@ -226,11 +263,28 @@ module sn_cmd_layer
         op.wsel = (state == S_NORMS_FFN);
         wld_valid = all_idle || (state == S_NORMS_FFN);
       end
+      // The F store lies over the bank, so the FFN phase waits for the spills
       S_KV_NORM, S_ATT_NORM, S_FFN_NORM: begin
         op.layer  = '0;
         op.kind   = OP_NORM;
         op.wsel   = (state == S_FFN_NORM);
-        nrm_valid = all_idle;
+        nrm_valid = all_idle && (spill_idle || state != S_FFN_NORM);
+      end
+
+      // Spill of a K/V block once its stores are in the bank
+      S_KV_SPILL: begin
+        op.kind   = OP_SPILL;
+        spm_valid = all_idle;
+      end
+
+      // Fill of earlier positions once every spill write has been answered
+      S_FILL: begin
+        op = '0;
+        op.kind = OP_FILL;
+        op.layer = layer;
+        op.row = fill_row[POS_W-1:0];
+        op.count = fill_rows;
+        spm_valid = all_idle && spill_idle && bus_wr_idle;
       end
       S_KV_K, S_KV_V, S_ATT_Q, S_ATT_O, S_FFN_GATE, S_FFN_DOWN: begin
         op.kind = OP_MATMUL;
@@ -283,8 +337,13 @@ module sn_cmd_layer
       nrm_valid  = 1'b0;
       att_valid  = 1'b0;
       head_valid = 1'b0;
+      spm_valid  = 1'b0;
     end
   end
+
+  // Fills go in blocks of at most BLOCK_MAX positions
+  assign fill_rows = (fill_left > COUNT_W'(BLOCK_MAX)) ? BCOUNT_W'(BLOCK_MAX) : BCOUNT_W'(fill_left);
+  assign phase_first = decode ? last_row : '0;
 
   // Window tokens for the embeds
   assign tok_rd = (state == S_EMBED_READ);
@@ -299,6 +358,8 @@ module sn_cmd_layer
       first <= 1'b0;
       wld_taken <= 1'b0;
       tmx_taken <= 1'b0;
+      decode <= 1'b0;
+      spill_en <= 1'b0;
       run_done <= 1'b0;
       head_done <= 1'b0;
     end else begin
@@ -307,8 +368,10 @@ module sn_cmd_layer
       case (state)
         S_IDLE:
         if (run_valid) begin
-          row   <= '0;
+          row <= (run_prefill && run_decode) ? run_rows - 1'b1 : '0;
           first <= 1'b1;
+          decode <= run_prefill && run_decode;
+          spill_en <= run_prefill && run_spill;
           state <= run_prefill ? S_EMBED_READ : S_TABLES;
         end
         S_TABLES: if (wld_take) state <= S_TABLES_WAIT;
@@ -338,8 +401,16 @@ module sn_cmd_layer
         S_NORMS_FFN:
         if (wld_take) begin
           phase <= PHASE_KV;
-          block_first <= '0;
-          state <= S_BLOCK;
+          block_first <= phase_first;
+          fill_row <= '0;
+          fill_left <= last_row;
+          state <= decode ? S_FILL : S_BLOCK;
+        end
+        S_FILL:
+        if (spm_take) begin
+          fill_row  <= fill_row + COUNT_W'(fill_rows);
+          fill_left <= fill_left - COUNT_W'(fill_rows);
+          if (fill_left <= COUNT_W'(BLOCK_MAX)) state <= S_BLOCK;
         end
         S_BLOCK: begin
           remaining <= rows - block_first;
@@ -399,16 +470,19 @@ module sn_cmd_layer
                 state <= S_ATT_ATTEND;
               end
               S_FFN_GATE: state <= S_FFN_A8;
+              S_KV_V: state <= spill_en ? S_KV_SPILL : S_BLOCK_NEXT;
               default: state <= S_BLOCK_NEXT;
             endcase
           end
         end
 
+        S_KV_SPILL: if (spm_take) state <= S_BLOCK_NEXT;
+
         S_BLOCK_NEXT: begin
           block_first <= block_first + COUNT_W'(block_rows);
           state <= S_BLOCK;
           if (last_block) begin
-            block_first <= '0;
+            block_first <= phase_first;
             case (phase)
               PHASE_KV:  phase <= PHASE_ATT;
               PHASE_ATT: phase <= PHASE_FFN;

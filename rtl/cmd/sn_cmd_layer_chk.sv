@@ -1,4 +1,5 @@
-// Assertions for sn_cmd_layer: issue handshakes and completion waits
+// Assertions for sn_cmd_layer: issue handshakes, completion waits and the
+// ordering of spills and fills against the bank's other writers
 module sn_cmd_layer_chk
   import sn_pkg::*;
 #(
@@ -24,6 +25,11 @@ module sn_cmd_layer_chk
     input logic head_valid,
     input logic head_ready,
     input logic head_op_done,
+    input logic spm_valid,
+    input logic spm_ready,
+    input logic spm_done,
+    input logic bus_wr_idle,
+    input logic spill_idle,
     input logic sink_kv_done,
     input logic sink_ffn_done,
     input logic all_idle,
@@ -33,7 +39,9 @@ module sn_cmd_layer_chk
     input logic [PEND_W-1:0] pend_att,
     input logic [PEND_W-1:0] pend_head,
     input logic [PEND_W-1:0] pend_kv,
-    input logic [PEND_W-1:0] pend_ffn
+    input logic [PEND_W-1:0] pend_ffn,
+    input logic [PEND_W-1:0] pend_fill,
+    input logic [PEND_W-1:0] pend_spill
 );
 
   // Valid held with a stable op until taken
@@ -62,16 +70,21 @@ module sn_cmd_layer_chk
       (head_valid && !head_ready) |=> (head_valid && $stable(
       op
   )));
+  a_spm_held :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      (spm_valid && !spm_ready) |=> (spm_valid && $stable(
+      op
+  )));
 
   // Nothing issued while a fault is handled
   a_quiet_in_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-      halt |-> !(wld_valid || tmx_valid || nrm_valid || att_valid || head_valid));
+      halt |-> !(wld_valid || tmx_valid || nrm_valid || att_valid || head_valid || spm_valid));
 
   // One operation in flight on the op bus
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {tmx_valid, nrm_valid, att_valid, head_valid}
+      {tmx_valid, nrm_valid, att_valid, head_valid, spm_valid}
   ));
   a_tmx_matmul :
   assert property (@(posedge clk) disable iff (!rst_n) tmx_valid |-> (op.kind == OP_MATMUL));
@@ -85,6 +98,21 @@ module sn_cmd_layer_chk
   a_tmx_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       tmx_valid |-> (pend_nrm == '0 && pend_att == '0 && pend_head == '0));
+  a_spm_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_valid |-> (op.kind == OP_SPILL || op.kind == OP_FILL) && all_idle);
+
+  // A fill reads records only after every spill is out of the bank and
+  // written, and the F store waits for the spills
+  a_fill_after_spill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (spm_valid && op.kind == OP_FILL) |-> (spill_idle && bus_wr_idle));
+  a_ffn_after_spill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (nrm_valid && op.kind == OP_NORM && op.wsel) |-> spill_idle);
+  a_spill_fill_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pend_fill != '0 && pend_spill != '0));
+
   a_table_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (wld_valid && op.kind == OP_TBL_JOB) |-> all_idle);
@@ -95,6 +123,7 @@ module sn_cmd_layer_chk
       !((wld_done && pend_wld == '0) || (tmx_done && pend_tmx == '0) ||
         (nrm_done && pend_nrm == '0) || (att_done && pend_att == '0) ||
         (head_op_done && pend_head == '0) || (sink_kv_done && pend_kv == '0) ||
+        (spm_done && pend_fill == '0 && pend_spill == '0) ||
         (sink_ffn_done && pend_ffn == '0)));
 
 endmodule

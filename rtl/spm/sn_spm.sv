@@ -1,9 +1,9 @@
 // Scratchpad: the X prefix, H and A buffers, the code buffer and the K/V bank
-// with the F store laid over it. Each region takes at most one read and one
-// write per cycle, granted to its clients in fixed priority order. Every
-// read answers exactly three cycles after it is taken, and a write taken in
-// an earlier cycle is always seen, because reads forward from the banks'
-// write buffers.
+// with the F store laid over it, and the K/V spill and fill. Each region takes
+// at most one read and one write per cycle, granted to its clients in fixed
+// priority order. Every read answers exactly three cycles after it is taken,
+// and a write taken in an earlier cycle is always seen, because reads forward
+// from the banks' write buffers.
 module sn_spm #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
@@ -59,22 +59,24 @@ module sn_spm #(
   localparam int ARRAYS = 5;
 
   // Readers in priority order
-  localparam int READERS = 6;
+  localparam int READERS = 7;
   localparam int RD_NRM = 0;
   localparam int RD_ATT = 1;
   localparam int RD_FFN = 2;
   localparam int RD_TMX = 3;
   localparam int RD_HEAD = 4;
   localparam int RD_KV = 5;
+  localparam int RD_SPILL = 6;
 
-  // Writers in priority order
-  localparam int WRITERS = 6;
+  // Writers in priority order, except the fill, which comes first
+  localparam int WRITERS = 7;
   localparam int WR_NRM = 0;
   localparam int WR_ATT = 1;
   localparam int WR_FFN = 2;
   localparam int WR_HEAD = 3;
   localparam int WR_CODE = 4;
   localparam int WR_KV = 5;
+  localparam int WR_FILL = 6;
 
   function automatic array_e vec_array(input vreg_e region);
     case (region)
@@ -89,28 +91,77 @@ module sn_spm #(
     return (region == CREG_CODEBUF) ? ARRAY_CODE : ARRAY_KV;
   endfunction
 
-  // Spill and fill are not built yet. The operation port never takes an
-  // operation and the bus clients stay idle, so nothing completes early.
-  assign op.ready = 1'b0;
-  assign op.done = 1'b0;
+  // Spill and fill
+  logic spill_rd_valid;
+  logic spill_rd_is_v;
+  logic [POS_W-1:0] spill_rd_pos;
+  logic [VWORD_W-1:0] spill_rd_index;
+  logic [BEAT_W-1:0] rsp_spill_code;
+  logic [AMAX_BITS-1:0] rsp_spill_amax;
+  logic fill_valid;
+  logic fill_max;
+  logic fill_is_v;
+  logic [POS_W-1:0] fill_pos;
+  logic [VWORD_W-1:0] fill_index;
+  logic [BEAT_W-1:0] fill_data;
+  logic [READERS-1:0] rd_ready;
+  logic flush;
+
+  assign flush = job.flush;
+
+  sn_spm_spill #(
+      .C_CAP(C_CAP),
+      .H_CAP(H_CAP)
+  ) u_spill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .kv_base(job.job.kv_base),
+      .context_rows(job.job.c),
+      .heads(job.job.heads),
+      .op_valid(op.valid),
+      .op_ready(op.ready),
+      .op(op.op),
+      .op_done(op.done),
+      .rd_valid(spill_rd_valid),
+      .rd_ready(rd_ready[RD_SPILL]),
+      .rd_is_v(spill_rd_is_v),
+      .rd_pos(spill_rd_pos),
+      .rd_index(spill_rd_index),
+      .rsp_code(rsp_spill_code),
+      .rsp_amax(rsp_spill_amax),
+      .wr_valid(fill_valid),
+      .wr_max(fill_max),
+      .wr_is_v(fill_is_v),
+      .wr_pos(fill_pos),
+      .wr_index(fill_index),
+      .wr_data(fill_data),
+      .dma_rd_valid(dma_rd.req_valid),
+      .dma_rd_ready(dma_rd.req_ready),
+      .dma_rd_addr(dma_rd.req_addr),
+      .dma_rd_words(dma_rd.req_words),
+      .dma_data_valid(dma_rd.data_valid),
+      .dma_data(dma_rd.data),
+      .dma_data_err(dma_rd.data_err),
+      .dma_wr_valid(dma_wr.req_valid),
+      .dma_wr_ready(dma_wr.req_ready),
+      .dma_wr_addr(dma_wr.req_addr),
+      .dma_wr_beats(dma_wr.req_beats),
+      .dma_wr_data_valid(dma_wr.data_valid),
+      .dma_wr_data_ready(dma_wr.data_ready),
+      .dma_wr_data(dma_wr.data),
+      .dma_wr_strb(dma_wr.strb),
+      .dma_wr_data_last(dma_wr.data_last)
+  );
+
+  // Faults of the spill and fill are bus errors, which sn_dma reports
   assign op.done_data = '0;
   assign op.fault = 1'b0;
   assign op.fault_code = CODE_NONE;
   assign op.fault_data = '0;
-  assign dma_rd.req_valid = 1'b0;
-  assign dma_rd.req_addr = '0;
-  assign dma_rd.req_words = '0;
-  assign dma_wr.req_valid = 1'b0;
-  assign dma_wr.req_addr = '0;
-  assign dma_wr.req_beats = '0;
-  assign dma_wr.data_valid = 1'b0;
-  assign dma_wr.data = '0;
-  assign dma_wr.strb = '0;
-  assign dma_wr.data_last = 1'b0;
 
   // Read requests
   logic [READERS-1:0] rd_valid;
-  logic [READERS-1:0] rd_ready;
   logic [READERS-1:0] rd_fire;
   array_e [READERS-1:0] rd_target;
   logic [READERS-1:0][POS_W-1:0] rd_row;
@@ -145,6 +196,11 @@ module sn_spm #(
   assign rd_target[RD_KV] = ARRAY_KV;
   assign rd_row[RD_KV] = kv_rd.req_pos;
   assign rd_index[RD_KV] = VWORD_W'(kv_rd.req_group);
+
+  assign rd_valid[RD_SPILL] = spill_rd_valid;
+  assign rd_target[RD_SPILL] = ARRAY_KV;
+  assign rd_row[RD_SPILL] = spill_rd_pos;
+  assign rd_index[RD_SPILL] = spill_rd_index;
 
   // Write requests
   logic [WRITERS-1:0] wr_valid;
@@ -196,6 +252,12 @@ module sn_spm #(
   assign wr_data[WR_KV] = VEC_BITS'(kv_wr.code);
   assign kv_amax_valid = (kv_wr.word == 2'd0);
 
+  assign wr_valid[WR_FILL] = fill_valid;
+  assign wr_target[WR_FILL] = ARRAY_KV;
+  assign wr_row[WR_FILL] = fill_pos;
+  assign wr_index[WR_FILL] = fill_index;
+  assign wr_data[WR_FILL] = VEC_BITS'(fill_data);
+
   // Arbitration, one read and one write per region and cycle
   logic [ARRAYS-1:0] array_room;
   logic [ARRAYS-1:0] rd_taken;
@@ -220,10 +282,21 @@ module sn_spm #(
     end
   end
 
+  // Fill data cannot be held back, so the fill claims the K/V array ahead of
+  // every other writer. The job loop keeps the bank to itself during a fill,
+  // which keeps the array's room up.
   always_comb begin
     wr_taken = '0;
     array_wr_sel = '0;
-    for (int port = 0; port < WRITERS; port++) begin
+    wr_ready[WR_FILL] = rst_n && array_room[ARRAY_KV];
+    wr_fire[WR_FILL] = wr_valid[WR_FILL] && wr_ready[WR_FILL];
+    if (wr_fire[WR_FILL]) begin
+      array_wr_sel[ARRAY_KV][WR_FILL] = 1'b1;
+    end
+    if (wr_valid[WR_FILL]) begin
+      wr_taken[ARRAY_KV] = 1'b1;
+    end
+    for (int port = 0; port < WR_FILL; port++) begin
       wr_ready[port] = rst_n && array_room[wr_target[port]] && !wr_taken[wr_target[port]];
       wr_fire[port]  = wr_valid[port] && wr_ready[port];
       if (wr_fire[port]) begin
@@ -366,8 +439,12 @@ module sn_spm #(
   logic [AMAX_BITS-1:0] kv_amax;
 
   logic kv_write;
+  logic fill_write;
+  logic spill_read;
 
-  assign kv_write = array_wr_sel[ARRAY_KV][WR_KV];
+  assign kv_write   = array_wr_sel[ARRAY_KV][WR_KV];
+  assign fill_write = array_wr_sel[ARRAY_KV][WR_FILL];
+  assign spill_read = array_rd_sel[ARRAY_KV][RD_SPILL];
 
   sn_spm_kv #(
       .C_CAP (C_CAP),
@@ -379,16 +456,19 @@ module sn_spm #(
       .rst_n(rst_n),
       .rd_req(array_rd_req[ARRAY_KV]),
       .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
+      .rd_beat(spill_read),
       .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
-      .rd_is_v(kv_rd.req_is_v),
+      .rd_is_v(spill_read ? spill_rd_is_v : kv_rd.req_is_v),
       .rd_row(array_rd_row[ARRAY_KV]),
       .rd_index(array_rd_index[ARRAY_KV]),
       .rd_data(kv_data),
       .rd_amax(kv_amax),
       .wr_req(array_wr_req[ARRAY_KV]),
       .wr_kv(kv_write),
+      .wr_beat(fill_write && !fill_max),
+      .wr_max(fill_write && fill_max),
       .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
-      .wr_is_v(kv_wr.is_v),
+      .wr_is_v(fill_write ? fill_is_v : kv_wr.is_v),
       .wr_row(array_wr_row[ARRAY_KV]),
       .wr_index(array_wr_index[ARRAY_KV]),
       .wr_data(array_wr_data[ARRAY_KV]),
@@ -398,17 +478,14 @@ module sn_spm #(
   );
 
   // Response pipeline: stage 1 reads the banks, stage 2 has their data
-  logic [READERS-1:0] rsp_stage1;
-  logic [READERS-1:0] rsp_stage2;
-  logic [READERS-1:0] rsp_valid;
+  logic   [READERS-1:0] rsp_stage1;
+  logic   [READERS-1:0] rsp_stage2;
+  logic   [READERS-1:0] rsp_valid;
   array_e [READERS-1:0] rsp_target1;
   array_e [READERS-1:0] rsp_target2;
 
   // A flush drops the reads still in flight, so a client that was told to
   // stop never sees a stray response
-  logic flush;
-  assign flush = job.flush;
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       rsp_stage1 <= '0;
@@ -481,6 +558,10 @@ module sn_spm #(
     if (rsp_stage2[RD_KV]) begin
       rsp_kv_code <= kv_data;
       rsp_kv_amax <= kv_amax;
+    end
+    if (rsp_stage2[RD_SPILL]) begin
+      rsp_spill_code <= kv_data[BEAT_W-1:0];
+      rsp_spill_amax <= kv_amax;
     end
   end
 

@@ -1,11 +1,11 @@
-// Assertions for sn_spm: request ranges, fixed response latency and
-// write-then-read ordering on the vector regions
+// Assertions for sn_spm: request ranges, fixed response latency,
+// write-then-read ordering on the vector regions and the fill's write port
 module sn_spm_chk #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
     parameter int F_CAP = sn_pkg::F_MAX,
-    localparam int READERS = 6,
-    localparam int WRITERS = 6,
+    localparam int READERS = 7,
+    localparam int WRITERS = 7,
     localparam int VEC_BITS = sn_pkg::LANES * sn_pkg::ACT_W
 ) (
     input logic clk,
@@ -18,6 +18,8 @@ module sn_spm_chk #(
     input logic [READERS-1:0][sn_pkg::VWORD_W-1:0] rd_index,
     input logic [READERS-1:0] rsp_valid,
 
+    input logic [WRITERS-1:0] wr_valid,
+    input logic [WRITERS-1:0] wr_ready,
     input logic [WRITERS-1:0] wr_fire,
     input logic [WRITERS-1:0][2:0] wr_target,
     input logic [WRITERS-1:0][sn_pkg::POS_W-1:0] wr_row,
@@ -40,6 +42,9 @@ module sn_spm_chk #(
   localparam int VEC_WRITERS = 4;
   localparam int CODE_WRITER = 4;
   localparam int KV_WRITER = 5;
+  localparam int FILL_WRITER = 6;
+  localparam int KV_READER = 5;
+  localparam int BEATS = 2 * H_CAP;
 
   // Region codes as in sn_spm
   localparam logic [2:0] TARGET_X = 3'd0;
@@ -64,13 +69,15 @@ module sn_spm_chk #(
     for (int port = 0; port < READERS; port++) begin
       if (port < VEC_READERS) begin
         rd_in_range[port] = vec_in_range(rd_target[port], int'(rd_row[port]), int'(rd_index[port]));
-      end else if (port < READERS - 1) begin
+      end else if (port < KV_READER) begin
         rd_in_range[port] = (rd_target[port] == TARGET_CODE) ?
             (int'(rd_row[port]) < BLOCK_MAX) && (int'(rd_index[port]) < H_CAP) :
             (int'(rd_row[port]) < F_ROWS) && (int'(rd_index[port]) < F_SLICES);
-      end else begin
+      end else if (port == KV_READER) begin
         rd_in_range[port] = (int'(rd_row[port]) < C_CAP) &&
             (int'(rd_index[port]) < H_CAP / ATT_HEADS);
+      end else begin
+        rd_in_range[port] = (int'(rd_row[port]) < C_CAP) && (int'(rd_index[port]) < BEATS);
       end
     end
     for (int port = 0; port < WRITERS; port++) begin
@@ -80,8 +87,10 @@ module sn_spm_chk #(
         wr_in_range[port] = (wr_target[port] == TARGET_CODE) ?
             (int'(wr_row[port]) < BLOCK_MAX) && (int'(wr_index[port]) < D_WORDS) :
             (int'(wr_row[port]) < F_ROWS) && (int'(wr_index[port]) < F_WORDS);
-      end else begin
+      end else if (port == KV_WRITER) begin
         wr_in_range[port] = (int'(wr_row[port]) < C_CAP) && (int'(wr_index[port]) < D_WORDS);
+      end else begin
+        wr_in_range[port] = (int'(wr_row[port]) < C_CAP) && (int'(wr_index[port]) < BEATS);
       end
     end
   end
@@ -115,6 +124,11 @@ module sn_spm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) wr_fire[port] |-> wr_in_range[port]);
   end
 
+  // Fill beats have no ready, so the K/V array must always take them
+  a_fill_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid[FILL_WRITER] |-> wr_ready[FILL_WRITER]);
+
   // Last vector write, forgotten when codes may land over the F store
   logic last_valid;
   logic [2:0] last_target;
@@ -136,7 +150,7 @@ module sn_spm_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || wr_fire[CODE_WRITER] || wr_fire[KV_WRITER]) begin
+    if (!rst_n || wr_fire[CODE_WRITER] || wr_fire[KV_WRITER] || wr_fire[FILL_WRITER]) begin
       last_valid <= 1'b0;
     end else if (vec_write) begin
       last_valid <= 1'b1;

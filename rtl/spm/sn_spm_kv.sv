@@ -3,7 +3,9 @@
 // group, and the four head maxima of a group sit in four more banks at the
 // same address. During the FFN phase the code banks hold the F store,
 // where each 8-value word is packed into five consecutive 32-bit words and
-// its A8 codes are written back over the start of the same slot.
+// its A8 codes are written back over the start of the same slot. Spill and
+// fill move one 16-code beat of a position per request, and a fill writes the
+// four maxima of a head group at once.
 module sn_spm_kv #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
@@ -17,9 +19,10 @@ module sn_spm_kv #(
     input logic clk,
     input logic rst_n,
 
-    // Reads: kv line, F code slice, or F values word
+    // Reads: kv line, spill beat, F code slice, or F values word
     input  logic                       rd_req,
     input  logic                       rd_kv,
+    input  logic                       rd_beat,
     input  logic                       rd_code,
     input  logic                       rd_is_v,
     input  logic [  sn_pkg::POS_W-1:0] rd_row,
@@ -27,9 +30,11 @@ module sn_spm_kv #(
     output logic [      LINE_BITS-1:0] rd_data,
     output logic [      AMAX_BITS-1:0] rd_amax,
 
-    // Writes: kv beat, F code word, or F values word
+    // Writes: kv beat, fill beat, fill maxima, F code word, or F values word
     input logic                       wr_req,
     input logic                       wr_kv,
+    input logic                       wr_beat,
+    input logic                       wr_max,
     input logic                       wr_code,
     input logic                       wr_is_v,
     input logic [  sn_pkg::POS_W-1:0] wr_row,
@@ -54,6 +59,7 @@ module sn_spm_kv #(
   localparam int LIN_W = $clog2(TOTAL_WORDS) + 2;
   localparam int VEC_WORDS = VEC_BITS / BANK_W;
   localparam int CODE_WORDS = CODE_BITS / BANK_W;
+  localparam int BEAT_WORDS = sn_pkg::BEAT_W / BANK_W;
   localparam int SLICE_WORDS = TILE_COLS / CODES_PER_WORD;
   localparam int SLOT_WORDS = VEC_WORDS * F_CAP / LANES;
   localparam int SPAN_W = LO_W + 1;
@@ -82,12 +88,15 @@ module sn_spm_kv #(
   // Request stage
   logic rd_valid_q;
   logic rd_kv_q;
+  logic rd_beat_q;
   logic rd_code_q;
   logic rd_is_v_q;
   logic [POS_W-1:0] rd_row_q;
   logic [VWORD_W-1:0] rd_index_q;
   logic wr_valid_q;
   logic wr_kv_q;
+  logic wr_beat_q;
+  logic wr_max_q;
   logic wr_code_q;
   logic wr_is_v_q;
   logic [POS_W-1:0] wr_row_q;
@@ -109,6 +118,7 @@ module sn_spm_kv #(
   always_ff @(posedge clk) begin
     if (rd_req) begin
       rd_kv_q <= rd_kv;
+      rd_beat_q <= rd_beat;
       rd_code_q <= rd_code;
       rd_is_v_q <= rd_is_v;
       rd_row_q <= rd_row;
@@ -116,6 +126,8 @@ module sn_spm_kv #(
     end
     if (wr_req) begin
       wr_kv_q <= wr_kv;
+      wr_beat_q <= wr_beat;
+      wr_max_q <= wr_max;
       wr_code_q <= wr_code;
       wr_is_v_q <= wr_is_v;
       wr_row_q <= wr_row;
@@ -144,6 +156,9 @@ module sn_spm_kv #(
     if (rd_kv_q) begin
       rd_first = kv_base(rd_is_v_q, rd_row_q) + LIN_W'(rd_index_q) * LIN_W'(BANKS);
       rd_span  = SPAN_W'(BANKS);
+    end else if (rd_beat_q) begin
+      rd_first = kv_base(rd_is_v_q, rd_row_q) + LIN_W'(rd_index_q) * LIN_W'(BEAT_WORDS);
+      rd_span  = SPAN_W'(BEAT_WORDS);
     end else if (rd_code_q) begin
       rd_first = slot_base(rd_row_q) + LIN_W'(rd_index_q) * LIN_W'(SLICE_WORDS);
       rd_span  = SPAN_W'(SLICE_WORDS);
@@ -157,6 +172,12 @@ module sn_spm_kv #(
     if (wr_kv_q) begin
       wr_first = kv_base(wr_is_v_q, wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(CODE_WORDS);
       wr_span  = SPAN_W'(CODE_WORDS);
+    end else if (wr_beat_q) begin
+      wr_first = kv_base(wr_is_v_q, wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(BEAT_WORDS);
+      wr_span  = SPAN_W'(BEAT_WORDS);
+    end else if (wr_max_q) begin
+      wr_first = kv_base(wr_is_v_q, wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(BANKS);
+      wr_span  = '0;
     end else if (wr_code_q) begin
       wr_first = slot_base(wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(CODE_WORDS);
       wr_span  = SPAN_W'(CODE_WORDS);
@@ -234,18 +255,25 @@ module sn_spm_kv #(
   assign wr_head = wr_index_q[3:2];
 
   for (genvar head = 0; head < ATT_HEADS; head++) begin : g_max
+    logic max_write;
+    logic [AMAX_W-1:0] max_word;
+
+    assign max_write = wr_valid_q &&
+        ((wr_kv_q && wr_amax_valid_q && (wr_head == 2'(head))) || wr_max_q);
+    assign max_word = wr_max_q ? wr_data_q[head*AMAX_W+:AMAX_W] : wr_amax_q;
+
     sn_spm_bank #(
         .WIDTH(AMAX_W),
         .DEPTH(BANK_DEPTH)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
-        .rd_en(rd_valid_q && rd_kv_q),
+        .rd_en(rd_valid_q && (rd_kv_q || rd_beat_q)),
         .rd_addr(rd_hi),
         .rd_data(max_data[head]),
-        .wr_en(wr_valid_q && wr_kv_q && wr_amax_valid_q && (wr_head == 2'(head))),
+        .wr_en(max_write),
         .wr_addr(wr_hi),
-        .wr_data(wr_amax_q),
+        .wr_data(max_word),
         .room(max_room[head])
     );
   end
@@ -270,11 +298,13 @@ module sn_spm_kv #(
 
   // Read data, rotated so that word 0 is the first word asked for
   logic rd_kv_q2;
+  logic rd_group_q2;
   logic [LO_W-1:0] rd_lo_q2;
 
   always_ff @(posedge clk) begin
     if (rd_valid_q) begin
       rd_kv_q2 <= rd_kv_q;
+      rd_group_q2 <= rd_kv_q || rd_beat_q;
       rd_lo_q2 <= rd_lo;
     end
   end
@@ -289,6 +319,6 @@ module sn_spm_kv #(
     end
   end
 
-  assign rd_amax = rd_kv_q2 ? max_data : AMAX_BITS'(f_max);
+  assign rd_amax = rd_group_q2 ? max_data : AMAX_BITS'(f_max);
 
 endmodule

@@ -159,6 +159,7 @@ module tb_cmd;
   longint b_due[$];
   int unsigned b_addr[$];
   bit b_err[$];
+  longint spill_writes[$];
   int rd_beat;
   int rd_count;
   int wr_count;
@@ -184,7 +185,7 @@ module tb_cmd;
   assign dma_wr.req_ready  = wr_ready_q;
   assign dma_wr.data_ready = data_ready_q;
   assign dma_ctl.rd_idle   = (rd_count == 0);
-  assign dma_ctl.wr_idle   = (wr_count == 0);
+  assign dma_ctl.wr_idle   = (wr_count == 0) && (spill_writes.size() == 0);
 
   function automatic bit in_range(input int unsigned addr, input int unsigned lo,
                                   input int unsigned hi);
@@ -434,12 +435,37 @@ module tb_cmd;
       .accepted(head_accepted)
   );
 
-  assign op_spm.ready = 1'b0;
-  assign op_spm.done = 1'b0;
-  assign op_spm.done_data = '0;
-  assign op_spm.fault = 1'b0;
-  assign op_spm.fault_code = CODE_NONE;
-  assign op_spm.fault_data = '0;
+  op_t spm_done_op;
+  int  spm_accepted;
+
+  tb_cmd_unit #(
+      .DEPTH(1),
+      .MAX_DELAY(30)
+  ) u_spm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job.flush),
+      .port(op_spm.unit),
+      .head_token(32'h0),
+      .fault_at(no_fault),
+      .fault_code(CODE_NONE),
+      .fault_data(32'h0),
+      .done_op(spm_done_op),
+      .accepted(spm_accepted)
+  );
+
+  // The write responses of a spill arrive well after its done, and keep the
+  // bus from reporting idle until then
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_writes.delete();
+    end else begin
+      if (op_spm.done && spm_done_op.kind == OP_SPILL) begin
+        spill_writes.push_back(cycle + longint'($urandom_range(120, 10)));
+      end
+      if (spill_writes.size() != 0 && cycle >= spill_writes[0]) void'(spill_writes.pop_front());
+    end
+  end
 
   // Head tokens handed out in order
   int head_list [$];
@@ -498,6 +524,9 @@ module tb_cmd;
   int open_attend;
   int open_matmul;
   int open_table;
+  int open_fill;
+  int open_spill;
+  int spill_layer;
   bit mm_kv[$];
   bit mm_tmx_done[$];
   bit mm_sink_done[$];
@@ -525,6 +554,15 @@ module tb_cmd;
     endcase
     if (others != 0)
       $fatal(1, "op %s issued with %0d earlier operations open", op.kind.name(), others);
+
+    // Writers of the bank wait for the spills that read it
+    if (open_spill != 0) begin
+      if (op.kind == OP_FILL || op.kind == OP_SPILL || (op.kind == OP_NORM && op.wsel) ||
+          (op.kind == OP_MATMUL && (op.matrix == MAT_K || op.matrix == MAT_V) &&
+           int'(op.layer) != spill_layer))
+        $fatal(1, "op %s issued while a spill is open", op.kind.name());
+    end
+    if (op.kind == OP_FILL && !dma_ctl.wr_idle) $fatal(1, "fill issued before wr_idle");
   endtask
 
   always_ff @(posedge clk) begin
@@ -538,6 +576,8 @@ module tb_cmd;
       open_attend = 0;
       open_matmul = 0;
       open_table  = 0;
+      open_fill   = 0;
+      open_spill  = 0;
       mm_kv.delete();
       mm_tmx_done.delete();
       mm_sink_done.delete();
@@ -582,6 +622,25 @@ module tb_cmd;
         check_issue(op_head.op);
         seen_main.push_back(op_head.op);
         opened[kind_class(op_head.op.kind)]++;
+      end
+      if (op_spm.valid && op_spm.ready) begin
+        check_issue(op_spm.op);
+        seen_main.push_back(op_spm.op);
+        if (op_spm.op.kind == OP_FILL) begin
+          opened[0]++;
+          open_fill++;
+        end else begin
+          open_spill++;
+          spill_layer = int'(op_spm.op.layer);
+        end
+      end
+      if (op_spm.done) begin
+        if (spm_done_op.kind == OP_FILL) begin
+          closed[0]++;
+          open_fill--;
+        end else begin
+          open_spill--;
+        end
       end
 
       // Completion
@@ -633,6 +692,7 @@ module tb_cmd;
   op_t want_main[$];
   int want_generated;
   int want_scored;
+  int want_decodes;
   int want_tokens[$];
 
   function automatic op_t op_plain(input op_kind_e kind);
@@ -644,7 +704,8 @@ module tb_cmd;
 
   task automatic want_prefill(input int rows, input int layers, input int first_head,
                               input int window[$], input int unsigned logits, input int vocab,
-                              input int unsigned first_row_addr, input logic [31:0] rand_word);
+                              input int unsigned first_row_addr, input logic [31:0] rand_word,
+                              input bit spill = 1'b0);
     op_t op;
     int  block;
     for (int r = 0; r < rows; r++) begin
@@ -674,6 +735,7 @@ module tb_cmd;
           op.count = BCOUNT_W'(block);
           want_main.push_back(op);
         end
+        if (spill) want_main.push_back(kv_op(OP_SPILL, l, b, block));
       end
       for (int b = 0; b < rows; b += ATT_BLOCK_MAX) begin
         block = (rows - b < ATT_BLOCK_MAX) ? rows - b : ATT_BLOCK_MAX;
@@ -747,6 +809,86 @@ module tb_cmd;
     end
   endtask
 
+  function automatic op_t kv_op(input op_kind_e kind, input int layer, input int row,
+                                input int count);
+    op_t op;
+    op = op_plain(kind);
+    op.layer = LAYER_W'(layer);
+    op.row = POS_W'(row);
+    op.count = BCOUNT_W'(count);
+    return op;
+  endfunction
+
+  function automatic op_t row_op(input op_kind_e kind, input int layer, input matrix_e matrix,
+                                 input int row);
+    op_t op;
+    op = kv_op(kind, layer, row, 1);
+    op.matrix = matrix;
+    return op;
+  endfunction
+
+  // Cached decode of the last row: the earlier positions come from the cache
+  task automatic want_decode(input int rows, input int layers, input int window[$],
+                             input int unsigned logits, input int vocab, input int step,
+                             input logic [31:0] rand_word, input bit spill);
+    op_t op;
+    int  last;
+    last = rows - 1;
+    op = op_plain(OP_EMBED);
+    op.row = POS_W'(last);
+    op.token = TOKEN_W'(window[last]);
+    want_main.push_back(op);
+    for (int l = 0; l < layers; l++) begin
+      for (int set = 0; set < 2; set++) begin
+        op = op_plain(OP_TBL_NORM);
+        op.norm_sel = NORM_SEL_W'(2 * l + set);
+        op.wsel = 1'(set);
+        want_main.push_back(op);
+      end
+      for (int r = 0; r < last; r += BLOCK_MAX) begin
+        want_main.push_back(kv_op(OP_FILL, l, r, (last - r < BLOCK_MAX) ? last - r : BLOCK_MAX));
+      end
+      want_main.push_back(row_op(OP_NORM, 0, MAT_Q, last));
+      want_main.push_back(row_op(OP_MATMUL, l, MAT_K, last));
+      want_main.push_back(row_op(OP_MATMUL, l, MAT_V, last));
+      if (spill) want_main.push_back(kv_op(OP_SPILL, l, last, 1));
+      want_main.push_back(row_op(OP_NORM, 0, MAT_Q, last));
+      want_main.push_back(row_op(OP_MATMUL, l, MAT_Q, last));
+      op = op_plain(OP_ATTEND);
+      op.row = POS_W'(last);
+      want_main.push_back(op);
+      op = op_plain(OP_A8);
+      op.count = BCOUNT_W'(1);
+      op.src = VREG_A;
+      op.codes = CREG_CODEBUF;
+      want_main.push_back(op);
+      want_main.push_back(row_op(OP_MATMUL, l, MAT_O, last));
+      op = row_op(OP_NORM, 0, MAT_Q, last);
+      op.wsel = 1'b1;
+      want_main.push_back(op);
+      want_main.push_back(row_op(OP_MATMUL, l, MAT_GATE, last));
+      op = op_plain(OP_A8);
+      op.count = BCOUNT_W'(1);
+      op.src = VREG_F;
+      op.codes = CREG_FCODES;
+      want_main.push_back(op);
+      op = row_op(OP_MATMUL, l, MAT_DOWN, last);
+      op.codes = CREG_FCODES;
+      want_main.push_back(op);
+    end
+    op = op_plain(OP_TBL_NORM);
+    op.norm_sel = NORM_SEL_W'(2 * layers);
+    want_main.push_back(op);
+    op = op_plain(OP_NORM);
+    op.row = POS_W'(last);
+    op.count = BCOUNT_W'(1);
+    want_main.push_back(op);
+    op = op_plain(OP_HEAD);
+    op.addr = logits + 4 * step * vocab;
+    op.rand_word = rand_word;
+    want_main.push_back(op);
+  endtask
+
   task automatic want_job(input desc_t d, input int prompt_tokens[$]);
     int seq[$];
     int window[$];
@@ -754,6 +896,7 @@ module tb_cmd;
     want_tokens.delete();
     want_generated = 0;
     want_scored = 0;
+    want_decodes = 0;
     want_main.push_back(op_plain(OP_TBL_JOB));
     seq = prompt_tokens;
     if (d.mode != 2) begin
@@ -767,7 +910,13 @@ module tb_cmd;
         window.delete();
         for (int i = n - rows; i < n; i++) window.push_back(seq[i]);
         rand_word = (d.mode == 1) ? mem_word(d.random + 4 * k) : 32'h0;
-        want_prefill(rows, d.layers, rows - 1, window, d.logits, d.vocab, k, rand_word);
+        if (d.kv_en != 0 && k > 0 && n <= d.window) begin
+          want_decode(rows, d.layers, window, d.logits, d.vocab, k, rand_word, n < d.window);
+          want_decodes++;
+        end else begin
+          want_prefill(rows, d.layers, rows - 1, window, d.logits, d.vocab, k, rand_word,
+                       d.kv_en != 0 && n < d.window);
+        end
         token = head_list[k];
         seq.push_back(token);
         want_tokens.push_back(token);
@@ -1065,6 +1214,13 @@ module tb_cmd;
       $fatal(1, "descriptor read at %h for %0d words", first_rd_addr, first_rd_words);
     $display("job slot %0d mode %0d P %0d N %0d C %0d: %0d ops, generated %0d scored %0d", slot,
              d.mode, d.prompt, d.count, d.window, seen_main.size(), want_generated, want_scored);
+  endtask
+
+  // A cached generation job, with the number of decode steps it must hold
+  task automatic run_kv(input desc_t d, input int decodes);
+    run_good(d, random_heads(d.count, d.vocab));
+    if (want_decodes != decodes)
+      $fatal(1, "%0d cached decode steps in the expected job, want %0d", want_decodes, decodes);
   endtask
 
   task automatic run_bad(input desc_t d, input string what);
@@ -1478,10 +1634,35 @@ module tb_cmd;
       $fatal(1, "traffic after an abort during the descriptor fetch");
     $display("abort during the descriptor fetch");
 
-    // KV_EN is taken and changes nothing
-    d = make_desc(0, 16, 6, 3, 1, 1, 16, 64);
+    // K/V cache at C = 16: P below C, P = C - 1 and P above C, each long
+    // enough to slide, then sampled, two layers, T = 1 and fills of more
+    // than one block
+    d = make_desc(0, 16, 5, 14, 1, 1, 16, 64);
     d.kv_en = 1;
-    run_good(d, random_heads(3, 64));
+    run_kv(d, 11);
+    d = make_desc(0, 16, 15, 4, 2, 1, 16, 64);
+    d.kv_en = 1;
+    run_kv(d, 1);
+    d = make_desc(0, 16, 21, 3, 1, 2, 32, 64);
+    d.kv_en = 1;
+    run_kv(d, 0);
+    d = make_desc(1, 16, 6, 13, 2, 1, 16, 64);
+    d.kv_en = 1;
+    run_kv(d, 10);
+    d = make_desc(0, 16, 1, 3, 1, 1, 16, 64);
+    d.kv_en = 1;
+    run_kv(d, 2);
+    d = make_desc(0, 128, 100, 3, 1, 1, 16, 64);
+    d.kv_en = 1;
+    run_kv(d, 2);
+
+    // Greedy generation with the cache, ended by EOS in a decode step
+    d = make_desc(0, 16, 3, 8, 1, 1, 16, 64);
+    d.kv_en = 1;
+    heads = random_heads(8, 64);
+    heads[4] = EOS_TOKEN;
+    run_good(d, heads);
+    if (want_decodes != 4) $fatal(1, "%0d decode steps before EOS, want 4", want_decodes);
 
     if (checks == 0) $fatal(1, "no checks ran");
     $display("%0d checks", checks);

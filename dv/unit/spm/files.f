@@ -32,7 +32,9 @@ rtl/spm/sn_spm_bank_chk.sv
 rtl/spm/sn_spm_vec.sv
 rtl/spm/sn_spm_code.sv
 rtl/spm/sn_spm_kv.sv
+rtl/spm/sn_spm_spill.sv
 rtl/spm/sn_spm.sv
 rtl/spm/sn_spm_chk.sv
+rtl/spm/sn_spm_spill_chk.sv
 dv/unit/spm/spm_env.sv
 dv/unit/spm/tb_spm.sv

@@ -4,6 +4,9 @@ module spm_env #(
     parameter int H_CAP = 4,
     parameter int F_CAP = 336,
     parameter int RANDOM_CYCLES = 20000,
+    parameter int SPILL_HEADS_A = H_CAP,
+    parameter int SPILL_HEADS_B = H_CAP,
+    parameter int SPILL_RECORDS = 5,
     parameter string NAME = "cut"
 ) (
     input  logic clk,
@@ -40,18 +43,6 @@ module spm_env #(
   sn_dma_rd_if dma_rd ();
   sn_dma_wr_if dma_wr ();
   sn_sink_if sink ();
-
-  assign job.job = '0;
-  assign job.flush = 1'b0;
-  assign op.valid = 1'b0;
-  assign op.op = '0;
-  assign dma_rd.req_ready = 1'b0;
-  assign dma_rd.data_valid = 1'b0;
-  assign dma_rd.data = '0;
-  assign dma_rd.data_last = 1'b0;
-  assign dma_rd.data_err = 1'b0;
-  assign dma_wr.req_ready = 1'b0;
-  assign dma_wr.data_ready = 1'b0;
 
   sn_spm #(
       .C_CAP(C_CAP),
@@ -410,9 +401,9 @@ module spm_env #(
       end
       if (kv_rd.rsp_valid) check_rsp(5, 1024'(kv_rd.rsp_code), 80'(kv_rd.rsp_amax));
 
-      // Spill and fill stay idle
-      if (op.ready || op.done || op.fault || dma_rd.req_valid || dma_wr.req_valid ||
-        dma_wr.data_valid) begin
+      // Spill and fill stay idle until their own phase
+      if (!spill_phase && (op.done || op.fault || dma_rd.req_valid || dma_wr.req_valid ||
+                           dma_wr.data_valid)) begin
         $fatal(1, "%s: spill and fill ports are active", NAME);
       end
 
@@ -737,6 +728,392 @@ module spm_env #(
     {code_wr_nrm.valid, kv_wr.valid} = '0;
   end
 
-  assign done = (phase == PH_DONE);
+  // Spill and fill against a memory model, after the random phases
+  localparam logic [31:0] KV_BASE = 32'h0010_0040;
+
+  logic spill_phase;
+  logic spill_done;
+  logic [7:0] cache[int unsigned];
+  bit written[int unsigned];
+  int wr_ready_pct;
+  int rd_gap_pct;
+
+  assign done = spill_done;
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic int record_bytes(input int heads);
+    return ((72 * heads + 15) / 16) * 16;
+  endfunction
+
+  function automatic logic [31:0] cache_word(input int unsigned addr);
+    logic [31:0] word;
+    for (int i = 0; i < 4; i++) word[8*i+:8] = cache.exists(addr + i) ? cache[addr+i] : 8'h00;
+    return word;
+  endfunction
+
+  // Write client model: one request at a time, beats only behind it
+  logic wr_open;
+  int unsigned wr_addr;
+  int wr_beats;
+  int wr_taken;
+  int wr_requests;
+
+  always @(posedge clk) begin
+    bit open;
+    if (!rst_n || job.flush) begin
+      wr_open <= 1'b0;
+      dma_wr.req_ready <= 1'b0;
+      dma_wr.data_ready <= 1'b0;
+    end else begin
+      open = wr_open;
+      if (dma_wr.data_valid && !wr_open) $fatal(1, "%s: spill data before its request", NAME);
+      if (dma_wr.req_valid && dma_wr.req_ready) begin
+        if (dma_wr.req_addr[3:0] != 0) $fatal(1, "%s: spill address %h", NAME, dma_wr.req_addr);
+        wr_addr <= dma_wr.req_addr;
+        wr_beats <= int'(dma_wr.req_beats);
+        wr_taken <= 0;
+        wr_requests <= wr_requests + 1;
+        open = 1'b1;
+      end
+      if (dma_wr.data_valid && dma_wr.data_ready) begin
+        if (dma_wr.strb != '1) $fatal(1, "%s: spill strobes %h", NAME, dma_wr.strb);
+        if (dma_wr.data_last != (wr_taken + 1 == wr_beats))
+          $fatal(1, "%s: spill last flag on beat %0d of %0d", NAME, wr_taken, wr_beats);
+        for (int b = 0; b < 16; b++) begin
+          cache[wr_addr+16*wr_taken+b]   = dma_wr.data[8*b+:8];
+          written[wr_addr+16*wr_taken+b] = 1'b1;
+        end
+        wr_taken <= wr_taken + 1;
+        if (dma_wr.data_last) open = 1'b0;
+      end
+      wr_open <= open;
+      dma_wr.req_ready <= !open && chance(50);
+      dma_wr.data_ready <= open && chance(wr_ready_pct);
+    end
+  end
+
+  // Read client model: realigned data after a latency, no ready
+  typedef struct {
+    int unsigned addr;
+    int words;
+    int beat;
+    longint due;
+  } read_t;
+
+  read_t  reads [$];
+  longint clock;
+
+  always @(posedge clk) begin
+    clock <= clock + 1;
+    dma_rd.data_valid <= 1'b0;
+    dma_rd.data_last <= 1'b0;
+    dma_rd.data_err <= 1'b0;
+    if (!rst_n || job.flush) begin
+      reads.delete();
+      dma_rd.req_ready <= 1'b0;
+    end else begin
+      if (dma_rd.req_valid && dma_rd.req_ready) begin
+        read_t entry;
+        if (dma_rd.req_addr[1:0] != 0 || dma_rd.req_words == 0)
+          $fatal(1, "%s: fill request %h %0d", NAME, dma_rd.req_addr, dma_rd.req_words);
+        entry.addr  = dma_rd.req_addr;
+        entry.words = int'(dma_rd.req_words);
+        entry.beat  = 0;
+        entry.due   = clock + longint'($urandom_range(30, 3));
+        reads.push_back(entry);
+      end
+      if (reads.size() != 0 && clock >= reads[0].due && !chance(rd_gap_pct)) begin
+        logic [127:0] beat;
+        beat = '0;
+        for (int j = 0; j < 4; j++) begin
+          if (4 * reads[0].beat + j < reads[0].words)
+            beat[32*j+:32] = cache_word(reads[0].addr + 4 * (4 * reads[0].beat + j));
+        end
+        dma_rd.data_valid <= 1'b1;
+        dma_rd.data <= beat;
+        dma_rd.data_last <= (4 * (reads[0].beat + 1) >= reads[0].words);
+        if (4 * (reads[0].beat + 1) >= reads[0].words) void'(reads.pop_front());
+        else reads[0].beat++;
+      end
+      dma_rd.req_ready <= chance(50);
+    end
+  end
+
+  // Bank contents the test expects, per position, K then V
+  logic [ 7:0] want_code[2][C_CAP][D_CAP];
+  logic [19:0] want_max [2][C_CAP][H_CAP];
+
+  task automatic set_job(input int heads);
+    job.job = '0;
+    job.job.kv_base = KV_BASE;
+    job.job.c = COUNT_W'(C_CAP);
+    job.job.heads = 5'(heads);
+    job.job.d = DIM_W'(HEAD_DIM * heads);
+  endtask
+
+  task automatic forget_cache();
+    forget_kv();
+    forget_f();
+    for (int v = 0; v < 2; v++)
+      for (int p = 0; p < C_CAP; p++) for (int h = 0; h < H_CAP; h++) kv_max_known[v][p][h] = 0;
+  endtask
+
+  // Random K and V codes and maxima for positions through the epilogue port.
+  // Valid stays up between beats, because Verilator may not order two
+  // nonblocking writes of one variable from a suspended task.
+  task automatic load_bank(input int heads, input int first, input int count);
+    for (int p = first; p < first + count; p++) begin
+      for (int v = 0; v < 2; v++) begin
+        for (int h = 0; h < heads; h++) begin
+          logic [19:0] amax;
+          amax = 20'($urandom);
+          want_max[v][p][h] = amax;
+          for (int w = 0; w < 4; w++) begin
+            logic [63:0] code;
+            code = rand64();
+            for (int i = 0; i < 8; i++) want_code[v][p][32*h+8*w+i] = code[8*i+:8];
+            kv_wr.valid <= 1'b1;
+            kv_wr.is_v  <= 1'(v);
+            kv_wr.pos   <= POS_W'(p);
+            kv_wr.head  <= HEAD_W'(h);
+            kv_wr.word  <= 2'(w);
+            kv_wr.code  <= code;
+            kv_wr.amax  <= amax;
+            kv_wr.last  <= 1'b0;
+            do @(posedge clk); while (!kv_wr.ready);
+          end
+        end
+      end
+    end
+    kv_wr.valid <= 1'b0;
+  endtask
+
+  task automatic issue(input op_kind_e kind, input int layer, input int row, input int count);
+    op.op <= '0;
+    op.op.kind <= kind;
+    op.op.layer <= LAYER_W'(layer);
+    op.op.row <= POS_W'(row);
+    op.op.count <= BCOUNT_W'(count);
+    op.valid <= 1'b1;
+    do @(posedge clk); while (!op.ready);
+    op.valid <= 1'b0;
+    if (kind == OP_FILL) forget_cache();
+  endtask
+
+  task automatic wait_op(input int limit);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "%s: spill or fill not done after %0d cycles", NAME, limit);
+    end while (!op.done);
+  endtask
+
+  function automatic int unsigned record_addr(input int heads, input int layer, input int pos);
+    return KV_BASE + 32'((layer * C_CAP + pos) * record_bytes(heads));
+  endfunction
+
+  // Every byte of the spilled records, and nothing else written
+  task automatic check_records(input int heads, input int layer, input int first, input int count);
+    int d;
+    int bytes;
+    int seen;
+    d = HEAD_DIM * heads;
+    bytes = record_bytes(heads);
+    seen = 0;
+    for (int p = first; p < first + count; p++) begin
+      int unsigned base;
+      base = record_addr(heads, layer, p);
+      for (int b = 0; b < bytes; b++) begin
+        logic [7:0] want;
+        if (b < 2 * d) begin
+          want = want_code[b/d][p][b%d];
+        end else if (b < 2 * d + 8 * heads) begin
+          int word;
+          logic [31:0] value;
+          word  = (b - 2 * d) / 4;
+          value = 32'(want_max[word/heads][p][word%heads]);
+          want  = value[8*((b-2*d)%4)+:8];
+        end else begin
+          want = 8'h00;
+        end
+        if (!written[base+b] || cache[base+b] !== want)
+          $fatal(
+              1,
+              "%s: H %0d record %0d byte %0d is %h, want %h",
+              NAME,
+              heads,
+              p,
+              b,
+              cache[base+b],
+              want
+          );
+        seen++;
+      end
+    end
+    if (written.size() != seen)
+      $fatal(1, "%s: %0d bytes written, %0d expected", NAME, written.size(), seen);
+    checks++;
+  endtask
+
+  // Records in memory for a fill, with junk above each 20-bit maximum
+  task automatic put_records(input int heads, input int layer, input int first, input int count);
+    int d;
+    d = HEAD_DIM * heads;
+    for (int p = first; p < first + count; p++) begin
+      int unsigned base;
+      base = record_addr(heads, layer, p);
+      for (int v = 0; v < 2; v++) begin
+        for (int i = 0; i < d; i++) begin
+          want_code[v][p][i] = 8'($urandom);
+          cache[base+v*d+i]  = want_code[v][p][i];
+        end
+        for (int h = 0; h < heads; h++) begin
+          logic [31:0] value;
+          value = $urandom;
+          want_max[v][p][h] = value[19:0];
+          for (int i = 0; i < 4; i++) cache[base+2*d+4*(v*heads+h)+i] = value[8*i+:8];
+        end
+      end
+    end
+  endtask
+
+  // Read back through the attention port
+  task automatic check_bank(input int heads, input int first, input int count);
+    for (int p = first; p < first + count; p++) begin
+      for (int v = 0; v < 2; v++) begin
+        for (int g = 0; g < (heads + 3) / 4; g++) begin
+          kv_rd.req_valid <= 1'b1;
+          kv_rd.req_is_v  <= 1'(v);
+          kv_rd.req_pos   <= POS_W'(p);
+          kv_rd.req_group <= 2'(g);
+          do @(posedge clk); while (!kv_rd.req_ready);
+          kv_rd.req_valid <= 1'b0;
+          do @(posedge clk); while (!kv_rd.rsp_valid);
+          for (int h = 4 * g; h < heads && h < 4 * g + 4; h++) begin
+            for (int i = 0; i < HEAD_DIM; i++) begin
+              if (kv_rd.rsp_code[32*(h-4*g)+i] !== want_code[v][p][32*h+i])
+                $fatal(
+                    1,
+                    "%s: filled code %0d of head %0d at %0d/%0d is %h, want %h",
+                    NAME,
+                    i,
+                    h,
+                    p,
+                    v,
+                    kv_rd.rsp_code[32*(h-4*g)+i],
+                    want_code[v][p][32*h+i]
+                );
+            end
+            if (kv_rd.rsp_amax[h-4*g] !== want_max[v][p][h])
+              $fatal(
+                  1,
+                  "%s: filled maximum of head %0d at %0d/%0d is %h, want %h",
+                  NAME,
+                  h,
+                  p,
+                  v,
+                  kv_rd.rsp_amax[h-4*g],
+                  want_max[v][p][h]
+              );
+          end
+        end
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic pulse_flush();
+    job.flush <= 1'b1;
+    @(posedge clk);
+    job.flush <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (!op.ready) $fatal(1, "%s: not idle after a flush", NAME);
+    repeat (60) begin
+      @(posedge clk);
+      if (op.done || dma_wr.req_valid || dma_wr.data_valid || dma_rd.req_valid)
+        $fatal(1, "%s: spill or fill traffic after a flush", NAME);
+    end
+  endtask
+
+  task automatic spill_and_fill(input int heads, input int count);
+    int first;
+    int requested;
+    set_job(heads);
+    first = C_CAP - count;
+
+    // Spill with a slow write channel, checked against the record layout
+    written.delete();
+    cache.delete();
+    wr_ready_pct = 30;
+    load_bank(heads, first, count);
+    check_bank(heads, first, count);
+    requested = wr_requests;
+    issue(OP_SPILL, 2, first, count);
+    wait_op(100000);
+    if (wr_open || wr_requests - requested != count)
+      $fatal(
+          1,
+          "%s: spill done with %0d of %0d records requested",
+          NAME,
+          wr_requests - requested,
+          count
+      );
+    check_records(heads, 2, first, count);
+
+    // Flush in the middle of a spill, then the whole spill again
+    written.delete();
+    wr_ready_pct = 5;
+    issue(OP_SPILL, 1, first, count);
+    repeat (40) @(posedge clk);
+    pulse_flush();
+    written.delete();
+    wr_ready_pct = 100;
+    issue(OP_SPILL, 1, first, count);
+    wait_op(100000);
+    check_records(heads, 1, first, count);
+
+    // Fill of other positions with gaps in the read data
+    put_records(heads, 3, 1, count);
+    rd_gap_pct = 30;
+    issue(OP_FILL, 3, 1, count);
+    wait_op(100000);
+    check_bank(heads, 1, count);
+
+    // Flush in the middle of a fill, then the whole fill again
+    put_records(heads, 0, 0, count);
+    issue(OP_FILL, 0, 0, count);
+    repeat (12) @(posedge clk);
+    pulse_flush();
+    rd_gap_pct = 0;
+    issue(OP_FILL, 0, 0, count);
+    wait_op(100000);
+    check_bank(heads, 0, count);
+    $display("%s: spill and fill at H %0d, %0d records", NAME, heads, count);
+  endtask
+
+  initial begin
+    spill_phase = 1'b0;
+    spill_done = 1'b0;
+    job.flush = 1'b0;
+    job.job = '0;
+    op.valid = 1'b0;
+    op.op = '0;
+    wr_requests = 0;
+    wr_ready_pct = 50;
+    rd_gap_pct = 0;
+    clock = 0;
+    wait (phase == PH_DONE);
+    @(posedge clk);
+    spill_phase = 1'b1;
+    spill_and_fill(SPILL_HEADS_A, SPILL_RECORDS);
+    spill_and_fill(SPILL_HEADS_B, SPILL_RECORDS);
+    spill_done = 1'b1;
+  end
+
 
 endmodule

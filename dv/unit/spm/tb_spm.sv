@@ -19,6 +19,8 @@ module tb_spm;
       .H_CAP(4),
       .F_CAP(336),
       .RANDOM_CYCLES(20000),
+      .SPILL_HEADS_A(3),
+      .SPILL_HEADS_B(4),
       .NAME("cut")
   ) u_cut (
       .clk(clk),
@@ -32,6 +34,9 @@ module tb_spm;
       .H_CAP(16),
       .F_CAP(1376),
       .RANDOM_CYCLES(20000),
+      .SPILL_HEADS_A(16),
+      .SPILL_HEADS_B(5),
+      .SPILL_RECORDS(9),
       .NAME("full")
   ) u_full (
       .clk(clk),
@@ -46,6 +51,8 @@ module tb_spm;
       .H_CAP(4),
       .F_CAP(1376),
       .RANDOM_CYCLES(5000),
+      .SPILL_HEADS_A(1),
+      .SPILL_HEADS_B(2),
       .NAME("wide")
   ) u_wide (
       .clk(clk),
@@ -62,7 +69,7 @@ module tb_spm;
     while (!(cut_done && full_done && wide_done)) begin
       @(posedge clk);
       cycles++;
-      if (cycles > 200000) $fatal(1, "timeout");
+      if (cycles > 400000) $fatal(1, "timeout");
     end
     $display("cut: %0d checks, full: %0d checks, wide: %0d checks, %0d cycles", cut_checks,
              full_checks, wide_checks, cycles);
