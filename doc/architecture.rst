@@ -127,8 +127,8 @@ can take the next matmul's operation early and prefetch its panels.
 Job loop
 --------
 
-For each generation step ``sn_cmd`` runs one full prefill of the window (the
-cache is not used yet). With T rows and D, F and H from the descriptor:
+A generation step either prefills its whole window or, with the cache, decodes
+one row. A full prefill of T rows, with D, F and H from the descriptor, runs:
 
 1. ``OP_EMBED`` for rows 0 to T-1.
 2. For each layer: ``OP_TBL_NORM`` for ``norm[2l]`` (set 0) and ``norm[2l+1]``
@@ -146,6 +146,20 @@ cache is not used yet). With T rows and D, F and H from the descriptor:
 Blocks start at slot 0. Rows are independent within a phase, and the K/V of the
 whole prefix is built before any query row runs, so this order gives the
 contract's results.
+
+With ``KV_EN`` set, a step whose window only grew by one token (k > 0 and
+n <= C) is a cached decode of row T-1. Each layer then runs ``OP_FILL`` of
+positions 0 to T-2 (in chunks of 64), the three phases for row T-1 alone and,
+when n < C, ``OP_SPILL`` of position T-1. A prefill with ``KV_EN`` set and
+n < C spills every K/V block after it is stored. Every other step is a full
+prefill, as the contract's window rule requires once the window slides.
+
+Two ordering rules keep the cache coherent with the bank. A spill counts as
+done once its last record has been handed to ``sn_dma``, and no operation that
+writes the bank (the FFN phase, a fill, the next layer's K/V store) starts
+before every spill is done, because AWREADY can stall for as long as the slave
+likes. A fill is issued only once ``dma_ctl.wr_idle`` shows that every spill
+write has its response, so a record is never read before it has been written.
 
 Matmul path
 -----------

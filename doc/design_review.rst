@@ -26,9 +26,11 @@ stands in the known-issues list of the README until it does.
      - A spill counts as done for ordering once its last record has left the
        bank, and no F store write, fill or K/V store starts before every
        pending spill is done.
-     - Not built yet: the cache is not used (every step is a full prefill),
-       so no spill exists. The test (cached generation with long AWREADY
-       stalls, compared with recompute) comes with the cache.
+     - Top-level tests ``kv_aw_stall_p5`` and ``kv_aw_stall_p15`` (cached
+       generation with the write channel stalled and B delayed by 300 cycles),
+       ``kv_slide_c16`` across the slide, all compared with the model's full
+       recompute, and ``make unit UNIT=cmd`` for the operation order. The
+       testbench has no AWREADY-only stall, so these tests slow every channel.
    * - 2
      - D = 512 with a row of 512 residuals at -524288 gives
        u = 2^48 + 4295. A 25-bit root returns 2^24, while 24-iteration loops
