@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import re
 import shutil
 import subprocess
 import sys
@@ -21,6 +22,39 @@ def read_list(path):
     if not path.exists():
         return []
     return [line.split("#")[0].strip() for line in path.read_text().splitlines() if line.split("#")[0].strip()]
+
+
+EQUIVALENT = HERE / "equivalent.txt"
+MACROS = ["fakeram7_64x256", "fakeram7_256x256", "fakeram7_2048x39", "fakeram7_256x32"]
+
+
+def prove_equivalent(row, copy):
+    """Prove the mutated module equal to the original with eqy."""
+    original = ROOT / row["file"]
+    module = re.search(r"^module\s+(\w+)", original.read_text(), re.M).group(1)
+    unit_dir = original.parent
+    shared = [ROOT / "rtl/pkg/sn_pkg.sv", *sorted((ROOT / "rtl/if").glob("*.sv"))]
+    shared += [ROOT / "rtl/common" / name for name in ("sn_fifo.sv", "sn_ram_sp.sv", "sn_ram_tp.sv")]
+    shared += sorted((ROOT / "rtl/macro_models").glob("*.sv"))
+    others = [path for path in sorted(unit_dir.glob("*.sv")) if not path.name.endswith("_chk.sv")]
+    blackbox = " ".join(f"--blackboxed-module {name}" for name in MACROS)
+
+    def read(source):
+        files = [str(path) for path in shared]
+        files += [str(source if path == original else path) for path in others]
+        return (f"read_slang --top {module} --allow-toplevel-iface-ports {blackbox} "
+                + " ".join(files) + f"\nprep -top {module}\n")
+
+    config = copy / "equiv.eqy"
+    config.write_text("[gold]\n" + read(original) + "\n[gate]\n" + read(copy / row["file"])
+                      + "\n[strategy sat]\nuse sat\ndepth 10\n"
+                      + "\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
+    try:
+        result = subprocess.run(["eqy", "-f", str(config)], cwd=copy, capture_output=True,
+                                text=True, timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    return "equivalent" if result.returncode == 0 else "survived"
 
 
 def run_one(row):
@@ -47,6 +81,12 @@ def run_one(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+
+    if row["id"] in set(read_list(EQUIVALENT)):
+        outcome = prove_equivalent(row, copy)
+        if outcome == "equivalent":
+            shutil.rmtree(copy, ignore_errors=True)
+        return row, outcome
 
     kind, name = row["test"].split(":", 1)
     if kind != "unit":
@@ -90,9 +130,10 @@ def main():
             results.append((row, outcome))
             print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']} {outcome}")
 
-    killed = sum(1 for _, outcome in results if outcome == "killed")
+    killed = sum(1 for _, outcome in results if outcome in ("killed", "equivalent"))
     waived_survivors = [row for row, outcome in results if outcome == "survived" and row["id"] in waived]
-    bad = [(row, outcome) for row, outcome in results if outcome != "killed" and row["id"] not in waived]
+    bad = [(row, outcome) for row, outcome in results
+           if outcome not in ("killed", "equivalent") and row["id"] not in waived]
     print(f"mutants not run, their test not yet enabled: {len(skipped)}")
     print(f"mutants waived: {len(waived_survivors)}")
     print(f"{killed} passed, {len(bad)} failed")
