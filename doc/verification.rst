@@ -134,6 +134,28 @@ the contract.
      - sn_att
      - Heads at H = 3, 4 and 16, causal mask, j of 1024 and 1025, the clamp
 
+Formal
+------
+
+``make formal`` proves the vector divider core of ``sn_rnd`` equal to a plain
+restoring divider, with the contract's rounding and saturation, at 12-bit
+numerator and divisor widths. The core is used as built, with its parameters
+narrowed. SymbiYosys proves it by k-induction at depth 12 for two output
+widths (20 bits, where S never clamps, and 8 bits, which exercises the
+clamp), backed by bounded runs of depth 24 and a cover trace. The proof uses
+one lane, because the lanes are identical copies that share only the
+per-vector divisor state. The same comparison runs in Verilator over every
+12-bit numerator and every divisor from 1 to 4095 on all eight lanes.
+
+Performance
+-----------
+
+``make perf`` runs ``dv/tests/perf_tests.txt`` at the maximum shape with a
+150-cycle memory and no backpressure, and reads the counters through APB. The
+prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The cached
+decode figure is the difference of two jobs with the same seed and cached
+prefill, one of one step and one of two.
+
 Mutants
 -------
 
@@ -144,5 +166,27 @@ or names a handshake, state, counter or flag, and as data otherwise.
 The table ``dv/mutants/mutants.tsv`` is committed before any run. A row leaves
 it only if it does not build or its line is gone, and later draws only add
 rows. ``make mutants`` applies each row whose test is listed in
-``dv/mutants/enabled.txt`` to a copy of the tree and runs that test. These are
-deliberate test bugs, never switches in the product.
+``dv/mutants/enabled.txt`` to a copy of the tree and runs that test. A
+mutant is killed when the test fails, including by its cycle watchdog. A build
+error or a wall-clock time-out is not a kill. A row listed in
+``dv/mutants/equivalent.txt`` is instead proved equal to the design with eqy,
+and that proof runs each time. These are deliberate test bugs, never switches
+in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+     - Note
+   * - 2
+     - killed
+     - Survived the first run. The attention testbench now checks that each
+       divider vector runs from a first beat to a last beat over four beats
+   * - 28
+     - equivalent
+     - ``(a > n) ? n : a`` and ``(a >= n) ? n : a`` agree when a equals n,
+       proved by ``eqy``
+   * - all others
+     - killed
+     - By their unit test

@@ -49,6 +49,9 @@ clock, targeted at 450 MHz on ASAP7.
 - Faults end the job with a coded completion after the bus drains: bad
   descriptor, bad token, trit code 3, SLVERR, DECERR and abort. The ring never
   halts on its own.
+- Cached decode: with the K/V cache enabled, each layer's K/V records spill
+  to memory and are filled back, so a new token costs one row until the
+  window slides.
 - About 670 KiB of scratchpad in SRAM macros behind one wrapper, and a cut
   build (context 32, 4 heads, FFN 336) for layout.
 
@@ -93,18 +96,22 @@ make lint test elab
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Logits and tokens equal to the model | every one | every one in the top-level list | `make test` |
-| Array busy in BitLinear cycles, prefill at T=256, H=16, F=1376, V=8192, one layer | at least 70% | 95.9% (395,264 of 412,064) | `make perf` (`prefill_max_l1_t256`) |
+| Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
+| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, window of 9 | at most 1.25 | 1.07 (940,913 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
 | Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
+
+The decode figure is the difference between a job of one step and a job of two
+steps with the same cached prefill, so it holds the second step alone. It was
+measured at a window of 9 tokens, not at a full window of 256.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Cached decode | The K/V spill and fill are not built. Every generation step runs a full prefill of its window, which gives the same results, so the cached decode target is not measured |
+| Cached decode at a full window | The decode target was measured at a window of 9 tokens only. The fill of each layer runs before its K/V phase instead of beside it |
 | Clock | No synthesis has been run, so 450 MHz is not measured and `make synth` and `make pnr` do not exist yet |
-| Prefill target at twelve layers | Measured at one layer of the maximum shape only. The run with all twelve layers has not finished |
 | Coverage | `make coverage` is not built, so line, branch and cover-point figures are not measured |
 | RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
