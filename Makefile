@@ -113,3 +113,12 @@ formal-sim:
 	  if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$dir/run.log; then echo "formal-sim OUT_W=$$width: PASS"; \
 	  else echo "formal-sim OUT_W=$$width: FAIL"; exit 1; fi; \
 	done
+
+# Coverage: the top-level list and every unit test with line and user
+# coverage, merged and checked against dv/coverage/cover_points.txt
+COV_JOBS ?= $(JOBS)
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD)/cov -j $(COV_JOBS) --unit-vflags "$(VFLAGS_SIM)"

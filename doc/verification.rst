@@ -134,6 +134,30 @@ the contract.
      - sn_att
      - Heads at H = 3, 4 and 16, causal mask, j of 1024 and 1025, the clamp
 
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and every unit testbench
+with Verilator's line and user coverage, runs the whole top-level list and
+every unit test, merges the results and reports each RTL file under ``rtl/``
+(the checkers, macro models, interfaces and package are left out). A line is
+covered when a coverage point spanning it was hit. Every arm point counts as a
+branch: both arms of each if (including an implicit else), each case item
+including the default, and both arms of each conditional operator. The check
+fails below 90% of lines or branches, on an exclusion without a reason in
+``dv/coverage/exclusions.txt`` (there are none), and on any cover point of
+``dv/coverage/cover_points.txt`` that was never hit. The cover points are
+``cover property`` statements in the bound checkers for the corner cases of
+the requirements: an argmax tie, j of 1024 and beyond, a clamped
+dequantization, residuals saturating both ways, an all-zero A8 row, a root at
+2^24, a 4 KiB split, an odd accumulator block, a clipped panel, code 3, spill,
+fill, a flush in mid-operation, DECERR and SLVERR.
+
+Verilator 5.052 records no hits on case items inside functions that are
+evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
+``sn_spm`` and ``sn_ffn`` read as missed although they run. They are counted
+as missed, not excluded.
+
 Formal
 ------
 

@@ -18,6 +18,8 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 GEN_CASE = os.path.join(ROOT, "dv", "model", "gen_case.py")
 JOBS = os.cpu_count() or 1
 SEED = 1
+EXTRA_VFLAGS = []
+EXTRA_PLUSARGS = []
 
 CONFIGS = {
     "full": ["-GC_CAP=256", "-GH_CAP=16", "-GF_CAP=1376", "-GP_ROPE_CAP=256"],
@@ -51,7 +53,7 @@ def build(config, log):
                "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "-O2", "--timescale", "1ns/1ps",
                "-j", str(JOBS), "--top-module", "tb_top", "-Mdir", os.path.join(folder, "obj"),
                "-o", os.path.join(folder, "sim"), "-I" + os.path.join(ROOT, "rtl", "pkg"),
-               *CONFIGS[config], *sources]
+               *CONFIGS[config], *EXTRA_VFLAGS, *sources]
     with open(os.path.join(folder, "build.log"), "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
         handle.flush()
@@ -120,7 +122,7 @@ def run_test(test, timeout):
         plusargs += f" +max_cycles={3 * int(meta['cycles_bound']) + 100000}"
     command = [os.path.join(BUILD, test["config"], "sim"), "+verilator+rand+reset+2",
                f"+verilator+seed+{SEED}", f"+seed={SEED}", f"+case={case_dir}",
-               *shlex.split(plusargs)]
+               *shlex.split(plusargs), *EXTRA_PLUSARGS]
     with open(log_path, "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
         handle.flush()
@@ -155,6 +157,7 @@ def run_test(test, timeout):
 
 
 def main():
+    global BUILD, JOBS
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", dest="select", help="run only tests whose name contains this")
     parser.add_argument("--list", action="store_true", help="list the selected tests")
@@ -163,12 +166,16 @@ def main():
     parser.add_argument("--tests", "--list-file", dest="test_list", default=TEST_LIST,
                         help="test list, dv/tests/top_tests.txt by default")
     parser.add_argument("--build-dir", help="build and case folder, build/top by default")
+    parser.add_argument("--vflags", default="", help="extra Verilator flags for every build")
+    parser.add_argument("--plusargs", default="", help="extra plusargs for every test")
     args = parser.parse_args()
 
     # a private build folder keeps parallel runs from rebuilding each other's models
-    global BUILD
     if args.build_dir:
         BUILD = os.path.abspath(args.build_dir)
+    JOBS = args.workers
+    EXTRA_VFLAGS.extend(shlex.split(args.vflags))
+    EXTRA_PLUSARGS.extend(shlex.split(args.plusargs))
 
     tests = [test for test in read_tests(args.test_list)
              if not args.select or args.select in test["name"]]

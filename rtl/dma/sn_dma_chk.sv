@@ -22,6 +22,7 @@ module sn_dma_chk
     input logic m_axi_wready,
     input logic m_axi_bvalid,
     input logic m_axi_bready,
+    input logic [1:0] m_axi_bresp,
     input logic [31:0] m_axi_araddr,
     input logic [7:0] m_axi_arlen,
     input logic [2:0] m_axi_arsize,
@@ -34,6 +35,7 @@ module sn_dma_chk
     input logic m_axi_rlast,
     input logic m_axi_rvalid,
     input logic m_axi_rready,
+    input logic [1:0] m_axi_rresp,
 
     input logic [3:0] rd_req_valid,
     input logic [3:0] rd_req_ready,
@@ -229,6 +231,17 @@ module sn_dma_chk
 
   a_wr_one_client :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_data_ready));
+
+  // Error responses
+  c_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (m_axi_rvalid && m_axi_rready && (m_axi_rresp == 2'b11)) ||
+      (m_axi_bvalid && m_axi_bready && (m_axi_bresp == 2'b11)));
+
+  c_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (m_axi_rvalid && m_axi_rready && (m_axi_rresp == 2'b10)) ||
+      (m_axi_bvalid && m_axi_bready && (m_axi_bresp == 2'b10)));
 
 endmodule
 

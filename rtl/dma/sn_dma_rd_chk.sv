@@ -9,6 +9,8 @@ module sn_dma_rd_chk #(
     input logic issue,
     input logic [CLIENTS-1:0] grant,
     input logic [CLIENTS-1:0] slot_valid,
+    input logic [CLIENTS-1:0] slot_done,
+    input logic [CLIENTS-1:0][4:0] slot_cap,
     input logic r_valid_q,
     input logic burst_head_valid,
     input logic [COUNT_W-1:0] burst_count,
@@ -28,6 +30,16 @@ module sn_dma_rd_chk #(
 
   a_bursts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) burst_count <= COUNT_W'(16));
+
+  // A request cut at a 4 KiB page with more beats to follow
+  logic [CLIENTS-1:0] page_cut;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_cut
+    assign page_cut[c] = (slot_cap[c] != 5'd16) && !slot_done[c];
+  end
+
+  c_page_split :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) issue && ((grant & page_cut) != '0));
 
 endmodule
 

@@ -35,7 +35,10 @@ module sn_ffn_chk
     input logic write_in_ready,
     input logic [OCC_W-1:0] write_count,
     input logic table_we,
-    input logic table_read
+    input logic table_read,
+    input logic residual_issue,
+    input logic [LANES-1:0][ACT_W-1:0] residual_new,
+    input logic [LANES-1:0][ACT_W-1:0] residual_old
 );
 
   // Held streams
@@ -98,6 +101,34 @@ module sn_ffn_chk
       wr_valid && wr_ready && wr_last
   ));
 
+  // Residual sums beyond the activation range
+  function automatic logic signed [ACT_W:0] residual_sum(input logic [ACT_W-1:0] a,
+                                                         input logic [ACT_W-1:0] b);
+    return $signed({a[ACT_W-1], a}) + $signed({b[ACT_W-1], b});
+  endfunction
+
+  logic residual_high;
+  logic residual_low;
+
+  always_comb begin
+    residual_high = 1'b0;
+    residual_low  = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (residual_sum(residual_new[lane], residual_old[lane]) > (ACT_W + 1)'(ACT_MAX)) begin
+        residual_high = 1'b1;
+      end
+      if (residual_sum(residual_new[lane], residual_old[lane]) < (ACT_W + 1)'(ACT_MIN)) begin
+        residual_low = 1'b1;
+      end
+    end
+  end
+
+  c_residual_max :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) residual_issue && residual_high);
+
+  c_residual_min :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) residual_issue && residual_low);
+
 endmodule
 
 bind sn_ffn sn_ffn_chk #(
@@ -140,5 +171,8 @@ bind sn_ffn sn_ffn_chk #(
     .write_in_ready(write_in_ready),
     .write_count(write_count),
     .table_we(table_we),
-    .table_read(table_read)
+    .table_read(table_read),
+    .residual_issue(issue && is_residual(pending.matrix)),
+    .residual_new(pending.value),
+    .residual_old(old_value)
 );

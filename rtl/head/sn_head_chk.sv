@@ -47,7 +47,8 @@ module sn_head_chk
     input logic sample_start,
     input logic choice_valid,
     input logic choice_known,
-    input logic logits_written
+    input logic logits_written,
+    input logic argmax_tie
 );
 
   localparam int TALLY_W = 8;
@@ -156,6 +157,10 @@ module sn_head_chk
       x_count
   ))'(X_DEPTH)));
 
+  // A later logit equal to the running maximum keeps the first index
+  c_argmax_tie :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) argmax_tie);
+
 endmodule
 
 bind sn_head sn_head_chk #(
@@ -199,5 +204,6 @@ bind sn_head sn_head_chk #(
     .sample_start(sample_start),
     .choice_valid(choice_valid),
     .choice_known(choice_known),
-    .logits_written(logits_written)
+    .logits_written(logits_written),
+    .argmax_tie(logit_take && (logit_index != '0) && ($signed(logit) == best))
 );

@@ -67,7 +67,9 @@ module sn_nrm_chk
     input logic [$clog2(DIV_DEPTH+1)-1:0] wt_count,
     input logic [$clog2(TAG_DEPTH+1)-1:0] tag_count,
     input logic [$clog2(CTX_DEPTH+1)-1:0] den_count,
-    input logic [$clog2(CTX_DEPTH+1)-1:0] ctx_count
+    input logic [$clog2(CTX_DEPTH+1)-1:0] ctx_count,
+    input logic zero_row,
+    input logic root_high
 );
 
   localparam int TALLY_W = 12;
@@ -232,6 +234,13 @@ module sn_nrm_chk
         code_wr_valid |-> (code_wr_code[lane] != 8'h80));
   end
 
+  // Corner values: an all-zero A8 row takes m = 1, and a root of 2^24 or more
+  c_a8_zero_row :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) zero_row);
+
+  c_root_high :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) root_high);
+
 endmodule
 
 bind sn_nrm sn_nrm_chk #(
@@ -294,5 +303,7 @@ bind sn_nrm sn_nrm_chk #(
     .wt_count(wt_count),
     .tag_count(tag_count),
     .den_count(den_count),
-    .ctx_count(u_wb.ctx_count)
+    .ctx_count(u_wb.ctx_count),
+    .zero_row(u_scan_max.valid_q[1] && u_scan_max.last_q[1] && (u_scan_max.run_next == '0)),
+    .root_high(u_root.out_valid && u_root.out_root[sn_pkg::ROOT_W-1])
 );

@@ -107,6 +107,14 @@ module sn_spm_spill_chk
   a_fill_traffic :
   assert property (@(posedge clk) disable iff (!rst_n) dma_rd_valid |-> is_fill);
 
+  c_spill :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      op_valid && op_ready && (op.kind == OP_SPILL));
+
+  c_fill :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      op_valid && op_ready && (op.kind == OP_FILL));
+
 endmodule
 
 bind sn_spm_spill sn_spm_spill_chk #(

@@ -16,6 +16,7 @@ module sn_tmx_acc_chk (
     input logic [1:0][1:0] state,
     input logic claim_valid,
     input logic claim_acc,
+    input logic [sn_pkg::BCOUNT_W-1:0] claim_count,
     input logic queue_ready,
     input logic push,
     input logic [1:0] queue_count,
@@ -61,6 +62,9 @@ module sn_tmx_acc_chk (
   ) && $stable(
       epi_row
   )));
+
+  c_odd_block :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) claim_valid && claim_count[0]);
 
 endmodule
 

@@ -50,6 +50,9 @@ module sn_tmx_chk (
   a_ops_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ops <= 2'd2);
 
+  c_flush_open :
+  cover property (@(posedge clk) disable iff (!rst_n) flush && (ops != 2'd0));
+
 endmodule
 
 bind sn_tmx sn_tmx_chk u_sn_tmx_chk (

@@ -9,7 +9,11 @@ module sn_wld_fetch_chk (
     input logic req_valid,
     input logic req_ready,
     input logic [31:0] req_addr,
-    input logic [17:0] req_words
+    input logic [17:0] req_words,
+    input logic claim_valid,
+    input logic claim_last,
+    input logic [sn_pkg::BCOUNT_W-1:0] claim_out_rows,
+    input logic [sn_pkg::BCOUNT_W-1:0] step_rows
 );
 
   a_seg_room :
@@ -28,6 +32,10 @@ module sn_wld_fetch_chk (
 
   a_req_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_words != '0));
+
+  c_clipped_panel :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      claim_valid && claim_last && (claim_out_rows != step_rows));
 
 endmodule
 

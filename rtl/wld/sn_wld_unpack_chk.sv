@@ -6,7 +6,8 @@ module sn_wld_unpack_chk (
     input logic data_valid,
     input logic seg_valid,
     input logic [3:0] pend,
-    input logic [3:0] close_any
+    input logic [3:0] close_any,
+    input logic bad_valid
 );
 
   // Data only arrives for a range that was requested
@@ -16,6 +17,9 @@ module sn_wld_unpack_chk (
   // A deferred line never meets a new line of its bank
   a_pend_alone :
   assert property (@(posedge clk) disable iff (!rst_n || flush) (pend & close_any) == '0);
+
+  c_code3 :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) bad_valid);
 
 endmodule
 

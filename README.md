@@ -64,6 +64,7 @@ clock, targeted at 450 MHz on ASAP7.
 | `dv/tb/` | Top-level testbench: AXI4 memory model, APB4 program runner, scoreboard |
 | `dv/unit/` | Unit testbenches of the hardest units |
 | `dv/formal/` | Divider equivalence proof and its simulation twin |
+| `dv/coverage/` | Coverage report script, cover points and exclusions |
 | `dv/tests/` | Top-level and performance test lists, runner, `cases/` for inputs written here |
 | `dv/mutants/` | Mutant table, its draw script and runner |
 | `doc/` | Interface specification, microarchitecture, verification and design review |
@@ -83,12 +84,13 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the full and cut builds, and the Verible format check |
 | `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
 | `make elab` | Yosys reads both builds through slang and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` |
 | `make formal` | SymbiYosys proof of the vector divider core against a restoring divider at 12-bit widths, and the same comparison in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 
 `.ci/run` installs what is missing, then runs `make lint test elab`,
-`make formal` and `make mutants`. Test inputs that the project writes are in
+`make coverage`, `make formal` and `make mutants`. Test inputs that the project writes are in
 `dv/tests/cases/`. Large images are generated at test time under `build/`.
 
 ## Measured results
@@ -101,6 +103,9 @@ make lint test elab
 | Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
+| RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,505 of 3,567), no exclusions | `make coverage` |
+| RTL branches covered | 90% | 96.5% (1,728 of 1,790), no exclusions | `make coverage` |
+| Cover points of the test plan | every one | 17 of 17 | `make coverage` |
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. It was
@@ -112,7 +117,6 @@ measured at a window of 9 tokens, not at a full window of 256.
 | --- | --- |
 | Cached decode at a full window | The decode target was measured at a window of 9 tokens only. The fill of each layer runs before its K/V phase instead of beside it |
 | Clock | No synthesis has been run, so 450 MHz is not measured and `make synth` and `make pnr` do not exist yet |
-| Coverage | `make coverage` is not built, so line, branch and cover-point figures are not measured |
 | RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | SCORED after a failed logits write | A scoring row is counted when the head finishes it, so a row whose logits write later fails is still counted |
