@@ -122,3 +122,6 @@ COV_JOBS ?= $(JOBS)
 
 coverage:
 	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD)/cov -j $(COV_JOBS) --unit-vflags "$(VFLAGS_SIM)"
+
+# Synthesis and post-synthesis timing, outside CI
+include syn/synth.mk

@@ -69,7 +69,7 @@ clock, targeted at 450 MHz on ASAP7.
 | `dv/mutants/` | Mutant table, its draw script and runner |
 | `doc/` | Interface specification, microarchitecture, verification and design review |
 | `include/` | Register header for software |
-| `syn/` | Elaboration script |
+| `syn/` | Elaboration script, flow configuration, clock and port constraints, timing report script |
 
 ## Running
 
@@ -88,6 +88,7 @@ make lint test elab
 | `make formal` | SymbiYosys proof of the vector divider core against a restoring divider at 12-bit widths, and the same comparison in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
+| `make synth` | ASAP7 synthesis through OpenROAD-flow-scripts and post-synthesis timing at the slow corner (outside CI, see Known issues) |
 
 `.ci/run` installs what is missing, then runs `make lint test elab`,
 `make coverage`, `make formal` and `make mutants`. Test inputs that the project writes are in
@@ -116,7 +117,7 @@ measured at a window of 9 tokens, not at a full window of 256.
 | Item | Reason |
 | --- | --- |
 | Cached decode at a full window | The decode target was measured at a window of 9 tokens only. The fill of each layer runs before its K/V phase instead of beside it |
-| Clock | No synthesis has been run, so 450 MHz is not measured and `make synth` and `make pnr` do not exist yet |
+| Clock | 450 MHz is not measured. `make synth` on the full build was stopped after 69 minutes with abc still mapping about 1.8 million gates as one flat module, and the cut build (`make synth SYN_BUILD=cut`) had not finished when this landed. Hierarchical synthesis is the next attempt. `make pnr` does not exist yet |
 | RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | SCORED after a failed logits write | A scoring row is counted when the head finishes it, so a row whose logits write later fails is still counted |
