@@ -73,7 +73,10 @@ the first cycle after reset.
 ``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
 generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test
 marked ``xfail`` runs and is reported, but its failure is a known issue listed
-in the README and does not fail the run.
+in the README and does not fail the run. The two ``tb_stub`` entries run the
+testbench against a small behavioural stand-in for ``sn_top``
+(``dv/tb/tb_stub_engine.sv``). They check the testbench's own memory model,
+error injection and reset handling, not the design.
 
 Unit testbenches
 ----------------
