@@ -99,7 +99,9 @@ stands in the known-issues list of the README until it does.
      - medium
      - A full-rate client needs 150 beats of room, and ``sn_head`` has a 4 KiB
        E8 landing buffer.
-     - The cached decode measurement at the maximum shape, not run yet.
+     - ``make perf``: a cached decode token at the maximum shape takes 1.07
+       times its byte time, measured at a window of 9 tokens. A full window
+       is not measured yet.
    * - 9
      - T = 255. The last block has 63 rows, so the accumulator row parity
        wraps from an even row to row 0 and a read and a write-back meet in one
