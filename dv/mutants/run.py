@@ -62,7 +62,8 @@ def run_one(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for name in ("rtl", "dv", "Makefile"):
+    # Everything the Makefile reads, so a missing include shows up here
+    for name in ("rtl", "dv", "syn", "Makefile"):
         source = ROOT / name
         if source.is_dir():
             shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns("__pycache__"))
@@ -103,6 +104,7 @@ def run_one(row):
         outcome = "killed"
     else:
         outcome = "build-error"
+        (WORK / f"m{row['id']}.log").write_text(output)
     shutil.rmtree(copy, ignore_errors=True)
     return row, outcome
 
@@ -129,6 +131,9 @@ def main():
         for row, outcome in pool.map(run_one, selected):
             results.append((row, outcome))
             print(f"mutant {row['id']:>3} {row['unit']:<5} {row['file']}:{row['line']} {outcome}")
+            log = WORK / f"m{row['id']}.log"
+            if outcome == "build-error" and log.exists():
+                print("".join(log.read_text().splitlines(keepends=True)[-12:]), end="")
 
     killed = sum(1 for _, outcome in results if outcome in ("killed", "equivalent"))
     waived_survivors = [row for row, outcome in results if outcome == "survived" and row["id"] in waived]
