@@ -4,7 +4,7 @@ module sn_ffn_chk
 #(
     parameter int DEPTH = 16,
     parameter int OCC_W = 5,
-    parameter int EPI_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + 3 + LAYER_W + AMAX_W + 1,
+    parameter int EPI_W,
     parameter int RD_W  = 2 + POS_W + VWORD_W,
     parameter int WR_W  = 2 + POS_W + VWORD_W + LANES * ACT_W
 ) (
@@ -133,23 +133,15 @@ endmodule
 
 bind sn_ffn sn_ffn_chk #(
     .DEPTH(DEPTH),
-    .OCC_W(OCC_W)
+    .OCC_W(OCC_W),
+    .EPI_W(epi_in.PAYLOAD_W)
 ) u_sn_ffn_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
     .in_valid(epi_in.valid),
     .in_ready(epi_in.ready),
-    .in_data({
-      epi_in.value,
-      epi_in.row,
-      epi_in.slot,
-      epi_in.col,
-      epi_in.matrix,
-      epi_in.layer,
-      epi_in.amax,
-      epi_in.last
-    }),
+    .in_data(epi_in.payload()),
     .gate_in(epi_in.matrix == sn_pkg::MAT_GATE),
     .up_in(epi_in.matrix == sn_pkg::MAT_UP),
     .rd_valid(vec_rd.req_valid),

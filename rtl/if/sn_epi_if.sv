@@ -2,6 +2,9 @@
 interface sn_epi_if;
   import sn_pkg::*;
 
+  localparam int MATRIX_W = $bits(matrix_e);
+  localparam int PAYLOAD_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + MATRIX_W + LAYER_W + AMAX_W + 1;
+
   logic valid;
   logic ready;
   logic [LANES-1:0][ACT_W-1:0] value;
@@ -13,6 +16,11 @@ interface sn_epi_if;
   logic [AMAX_W-1:0] amax;
   logic last;
 
+  // Everything a beat carries besides the handshake, for the bound checkers
+  function automatic logic [PAYLOAD_W-1:0] payload();
+    return {value, row, slot, col, matrix, layer, amax, last};
+  endfunction
+
   modport source(
       output valid,
       output value,
@@ -23,7 +31,8 @@ interface sn_epi_if;
       output layer,
       output amax,
       output last,
-      input ready
+      input ready,
+      import payload
   );
 
   modport sink(
@@ -36,6 +45,7 @@ interface sn_epi_if;
       input layer,
       input amax,
       input last,
-      output ready
+      output ready,
+      import payload
   );
 endinterface

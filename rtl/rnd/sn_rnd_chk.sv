@@ -2,7 +2,7 @@
 module sn_rnd_chk
   import sn_pkg::*;
 #(
-    parameter int EPI_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + 3 + LAYER_W + AMAX_W + 1,
+    parameter int EPI_W,
     parameter int KV_W  = 1 + POS_W + HEAD_W + 2 + LANES * CODE_W + AMAX_W + 1,
     parameter int REQ_W = LANES * DIV_NUM_W + DIV_DEN_W + 1 + 16 + 1,
     parameter int RSP_W = LANES * ACT_W + 16 + 1
@@ -127,60 +127,26 @@ module sn_rnd_chk
 
 endmodule
 
-bind sn_rnd sn_rnd_chk u_sn_rnd_chk (
+bind sn_rnd sn_rnd_chk #(
+    .EPI_W(epi_in.PAYLOAD_W)
+) u_sn_rnd_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(job.flush),
     .in_valid(epi_in.valid),
     .in_ready(epi_in.ready),
-    .in_data({
-      epi_in.value,
-      epi_in.row,
-      epi_in.slot,
-      epi_in.col,
-      epi_in.matrix,
-      epi_in.layer,
-      epi_in.amax,
-      epi_in.last
-    }),
+    .in_data(epi_in.payload()),
     .scaled_valid(epi_scaled.valid),
     .scaled_ready(epi_scaled.ready),
-    .scaled_data({
-      epi_scaled.value,
-      epi_scaled.row,
-      epi_scaled.slot,
-      epi_scaled.col,
-      epi_scaled.matrix,
-      epi_scaled.layer,
-      epi_scaled.amax,
-      epi_scaled.last
-    }),
+    .scaled_data(epi_scaled.payload()),
     .rotated_valid(epi_rotated.valid),
     .rotated_ready(epi_rotated.ready),
-    .rotated_data({
-      epi_rotated.value,
-      epi_rotated.row,
-      epi_rotated.slot,
-      epi_rotated.col,
-      epi_rotated.matrix,
-      epi_rotated.layer,
-      epi_rotated.amax,
-      epi_rotated.last
-    }),
+    .rotated_data(epi_rotated.payload()),
     .rotated_kv((epi_rotated.matrix == sn_pkg::MAT_K) || (epi_rotated.matrix == sn_pkg::MAT_V)),
     .rotated_word(epi_rotated.col[4:3]),
     .out_valid(epi_out.valid),
     .out_ready(epi_out.ready),
-    .out_data({
-      epi_out.value,
-      epi_out.row,
-      epi_out.slot,
-      epi_out.col,
-      epi_out.matrix,
-      epi_out.layer,
-      epi_out.amax,
-      epi_out.last
-    }),
+    .out_data(epi_out.payload()),
     .kv_valid(kv_wr.valid),
     .kv_ready(kv_wr.ready),
     .kv_data({kv_wr.is_v, kv_wr.pos, kv_wr.head, kv_wr.word, kv_wr.code, kv_wr.amax, kv_wr.last}),

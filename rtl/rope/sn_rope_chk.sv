@@ -1,10 +1,8 @@
 // Assertions for sn_rope
-module sn_rope_chk
-  import sn_pkg::*;
-#(
+module sn_rope_chk #(
     parameter int DEPTH = 8,
     parameter int OCC_W = 4,
-    parameter int EPI_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + 3 + LAYER_W + AMAX_W + 1
+    parameter int EPI_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -81,37 +79,20 @@ endmodule
 
 bind sn_rope sn_rope_chk #(
     .DEPTH(DEPTH),
-    .OCC_W(OCC_W)
+    .OCC_W(OCC_W),
+    .EPI_W(epi_in.PAYLOAD_W)
 ) u_sn_rope_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
     .in_valid(epi_in.valid),
     .in_ready(epi_in.ready),
-    .in_data({
-      epi_in.value,
-      epi_in.row,
-      epi_in.slot,
-      epi_in.col,
-      epi_in.matrix,
-      epi_in.layer,
-      epi_in.amax,
-      epi_in.last
-    }),
+    .in_data(epi_in.payload()),
     .in_rotated((epi_in.matrix == sn_pkg::MAT_Q) || (epi_in.matrix == sn_pkg::MAT_K)),
     .in_word(epi_in.col[4:3]),
     .out_valid(epi_out.valid),
     .out_ready(epi_out.ready),
-    .out_data({
-      epi_out.value,
-      epi_out.row,
-      epi_out.slot,
-      epi_out.col,
-      epi_out.matrix,
-      epi_out.layer,
-      epi_out.amax,
-      epi_out.last
-    }),
+    .out_data(epi_out.payload()),
     .out_rotated((epi_out.matrix == sn_pkg::MAT_Q) || (epi_out.matrix == sn_pkg::MAT_K)),
     .out_word(epi_out.col[4:3]),
     .occupancy(occupancy),

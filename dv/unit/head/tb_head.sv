@@ -58,20 +58,12 @@ module tb_head;
     forever #5 clk = ~clk;
   end
 
+  `include "sn_tb_op_tasks.sv"
+
   task automatic run_op(input op_t req, output logic [31:0] result);
     int cycles;
-    @(negedge clk);
-    op.valid = 1'b1;
-    op.op = req;
-    do @(posedge clk); while (!op.ready);
-    @(negedge clk);
-    op.valid = 1'b0;
-    cycles   = 0;
-    while (!op.done) begin
-      @(posedge clk);
-      cycles++;
-      if (cycles > TIMEOUT) $fatal(1, "operation timed out");
-    end
+    issue_op(req);
+    wait_done(cycles);
     result = op.done_data;
     repeat (4) @(posedge clk);
     ops_run++;
@@ -93,27 +85,6 @@ module tb_head;
     end
     @(negedge clk);
     tbl.valid = 1'b0;
-  endtask
-
-  // Start an operation, flush it part way through and check that the unit
-  // is idle again
-  task automatic flush_op(input op_t req, input int cycles);
-    lenient = 1'b1;
-    @(negedge clk);
-    op.valid = 1'b1;
-    op.op = req;
-    do @(posedge clk); while (!op.ready);
-    @(negedge clk);
-    op.valid = 1'b0;
-    repeat (cycles) @(negedge clk);
-    if (op.ready) $fatal(1, "operation ended before the flush");
-    job.flush = 1'b1;
-    @(negedge clk);
-    job.flush = 1'b0;
-    @(negedge clk);
-    if (!op.ready) $fatal(1, "unit not idle after flush");
-    lenient = 1'b0;
-    $display("flush after %0d cycles", cycles);
   endtask
 
   initial begin
@@ -151,18 +122,7 @@ module tb_head;
     lenient = 1'b0;
     want_id = 0;
     shape = '0;
-    job.job = shape;
-    job.flush = 1'b0;
-    op.valid = 1'b0;
-    op.op = '0;
-    tbl.valid = 1'b0;
-    tbl.id = TBL_EXP;
-    tbl.index = '0;
-    tbl.data = '0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_unit();
 
     while ($fscanf(
         fd, "%s", cmd

@@ -67,48 +67,19 @@ module tb_nrm;
     return word;
   endfunction
 
+  `include "sn_tb_op_tasks.sv"
+
   task automatic run_op(input op_t req);
     int cycles;
     u_spm.start_op();
-    @(negedge clk);
-    op.valid = 1'b1;
-    op.op = req;
-    do @(posedge clk); while (!op.ready);
-    @(negedge clk);
-    op.valid = 1'b0;
-    cycles   = 0;
-    while (!op.done) begin
-      @(posedge clk);
-      cycles++;
-      if (cycles > TIMEOUT) $fatal(1, "operation timed out");
-    end
+    issue_op(req);
+    wait_done(cycles);
     repeat (4) @(posedge clk);
     if (u_spm.outstanding() != 0) begin
       $fatal(1, "%0d expected writes missing after done", u_spm.outstanding());
     end
     ops_run++;
     $display("op %0d kind %0d count %0d done in %0d cycles", ops_run, req.kind, req.count, cycles);
-  endtask
-
-  // Start an operation, flush it part way through and check that the unit
-  // is idle again
-  task automatic flush_op(input op_t req, input int cycles);
-    lenient = 1'b1;
-    @(negedge clk);
-    op.valid = 1'b1;
-    op.op = req;
-    do @(posedge clk); while (!op.ready);
-    @(negedge clk);
-    op.valid = 1'b0;
-    repeat (cycles) @(negedge clk);
-    if (op.ready) $fatal(1, "operation ended before the flush");
-    job.flush = 1'b1;
-    @(negedge clk);
-    job.flush = 1'b0;
-    @(negedge clk);
-    if (!op.ready) $fatal(1, "unit not idle after flush");
-    lenient = 1'b0;
-    $display("flush after %0d cycles", cycles);
   endtask
 
   initial begin
@@ -135,18 +106,7 @@ module tb_nrm;
     ops_run = 0;
     lenient = 1'b0;
     shape = '0;
-    job.job = shape;
-    job.flush = 1'b0;
-    op.valid = 1'b0;
-    op.op = '0;
-    tbl.valid = 1'b0;
-    tbl.id = TBL_EXP;
-    tbl.index = '0;
-    tbl.data = '0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_unit();
 
     while ($fscanf(
         fd, "%s", cmd
