@@ -2,8 +2,7 @@
 interface sn_epi_if;
   import sn_pkg::*;
 
-  localparam int MATRIX_W = $bits(matrix_e);
-  localparam int PAYLOAD_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + MATRIX_W + LAYER_W + AMAX_W + 1;
+  localparam int PAYLOAD_W = $bits(epi_beat_t);
 
   logic valid;
   logic ready;
@@ -18,7 +17,18 @@ interface sn_epi_if;
 
   // Everything a beat carries besides the handshake, for the bound checkers
   function automatic logic [PAYLOAD_W-1:0] payload();
-    return {value, row, slot, col, matrix, layer, amax, last};
+    epi_beat_t beat;
+    beat.value = value;
+    beat.tags = '{
+        row: row,
+        slot: slot,
+        col: col,
+        matrix: matrix,
+        layer: layer,
+        amax: amax,
+        last: last
+    };
+    return beat;
   endfunction
 
   modport source(

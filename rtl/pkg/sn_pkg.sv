@@ -193,6 +193,22 @@ package sn_pkg;
     logic [ADDR_W-1:0] rand_base;
   } job_t;
 
+  // Epilogue beat, eight values of one row and the tags that travel with them
+  typedef struct packed {
+    logic [POS_W-1:0] row;
+    logic [SLOT_W-1:0] slot;
+    logic [FDIM_W-1:0] col;
+    matrix_e matrix;
+    logic [LAYER_W-1:0] layer;
+    logic [AMAX_W-1:0] amax;
+    logic last;
+  } epi_tags_t;
+
+  typedef struct packed {
+    logic [LANES-1:0][ACT_W-1:0] value;
+    epi_tags_t tags;
+  } epi_beat_t;
+
   // Rows of the FFN block that fit in the K and V code arrays as built.
   // The F store keeps six 20-bit values in each 128-bit word of those arrays.
   function automatic int ffn_block_rows(input int c_cap, input int d_cap, input int f_cap);

@@ -23,21 +23,6 @@ module sn_rnd_quant
   localparam int DEPTH = LATENCY + 3;
   localparam int OCC_W = $clog2(DEPTH + 1);
 
-  typedef struct packed {
-    logic [POS_W-1:0] row;
-    logic [SLOT_W-1:0] slot;
-    logic [FDIM_W-1:0] col;
-    matrix_e matrix;
-    logic [LAYER_W-1:0] layer;
-    logic [AMAX_W-1:0] amax;
-    logic last;
-  } tags_t;
-
-  typedef struct packed {
-    logic [LANES-1:0][ACT_W-1:0] value;
-    tags_t tags;
-  } beat_t;
-
   function automatic logic is_kv(input matrix_e matrix);
     return (matrix == MAT_K) || (matrix == MAT_V);
   endfunction
@@ -47,11 +32,11 @@ module sn_rnd_quant
   endfunction
 
   // Input beats wait here
-  beat_t in_beat;
+  epi_beat_t in_beat;
   logic wait_in_ready;
   logic wait_valid;
   logic wait_pop;
-  beat_t wait_beat;
+  epi_beat_t wait_beat;
   logic accept;
   logic [$clog2(WAIT_DEPTH+1)-1:0] wait_count;
 
@@ -69,7 +54,7 @@ module sn_rnd_quant
   assign accept = epi_in.valid && epi_in.ready;
 
   sn_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH($bits(epi_beat_t)),
       .DEPTH(WAIT_DEPTH)
   ) u_wait_fifo (
       .clk(clk),
@@ -192,8 +177,8 @@ module sn_rnd_quant
   end
 
   // Stage 1: issued beat with its head maximum
-  beat_t beat_q[1:LATENCY-1];
-  logic  kv_q  [1:LATENCY-1];
+  epi_beat_t beat_q[1:LATENCY-1];
+  logic kv_q[1:LATENCY-1];
 
   always_ff @(posedge clk) begin
     beat_q[1] <= wait_beat;
@@ -279,11 +264,11 @@ module sn_rnd_quant
   end
 
   // Last stage: ties to even and the sign, straight into the FIFO
-  beat_t out_in;
+  epi_beat_t out_in;
   logic out_push;
   logic out_in_ready;
   logic out_valid;
-  beat_t out_beat;
+  epi_beat_t out_beat;
   logic out_kv;
   logic [OCC_W-1:0] out_count;
 
@@ -318,7 +303,7 @@ module sn_rnd_quant
   assign out_push = stage_valid[LATENCY-1];
 
   sn_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH($bits(epi_beat_t)),
       .DEPTH(DEPTH)
   ) u_out_fifo (
       .clk(clk),

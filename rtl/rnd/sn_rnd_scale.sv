@@ -30,21 +30,6 @@ module sn_rnd_scale
   localparam int OCC_W = $clog2(DEPTH + 1);
   localparam logic [PROD_W-1:0] HALF_DIVISOR = PROD_W'(127) << (LOW_W - 1);
 
-  typedef struct packed {
-    logic [POS_W-1:0] row;
-    logic [SLOT_W-1:0] slot;
-    logic [FDIM_W-1:0] col;
-    matrix_e matrix;
-    logic [LAYER_W-1:0] layer;
-    logic [AMAX_W-1:0] amax;
-    logic last;
-  } tags_t;
-
-  typedef struct packed {
-    logic [LANES-1:0][ACT_W-1:0] value;
-    tags_t tags;
-  } beat_t;
-
   // Admission
   logic accept;
   logic [OCC_W-1:0] occupancy;
@@ -52,8 +37,8 @@ module sn_rnd_scale
   logic fifo_in_ready;
   logic [OCC_W-1:0] fifo_count;
   logic fifo_pop;
-  beat_t fifo_in;
-  beat_t fifo_out;
+  epi_beat_t fifo_in;
+  epi_beat_t fifo_out;
 
   assign epi_in.ready = (occupancy < OCC_W'(DEPTH));
   assign accept = epi_in.valid && epi_in.ready;
@@ -101,7 +86,7 @@ module sn_rnd_scale
   end
 
   // Stage 1: magnitudes and m alpha
-  tags_t tags_q1;
+  epi_tags_t tags_q1;
   logic [LANES-1:0][DOT_W-1:0] dot_q1;
 
   always_ff @(posedge clk) begin
@@ -121,7 +106,7 @@ module sn_rnd_scale
     end
   end
 
-  tags_t tags_q2;
+  epi_tags_t tags_q2;
   logic [MA_W-1:0] scale_q2;
   logic [LANES-1:0][MAG_W-1:0] mag_q2;
   logic [LANES-1:0] negative_q2;
@@ -136,7 +121,7 @@ module sn_rnd_scale
   end
 
   // Stage 2: partial products over the two halves of m alpha
-  tags_t tags_q3;
+  epi_tags_t tags_q3;
   logic [LANES-1:0][MAG_W+SPLIT-1:0] part_low_q3;
   logic [LANES-1:0][MAG_W+MA_W-SPLIT-1:0] part_high_q3;
   logic [LANES-1:0] negative_q3;
@@ -152,7 +137,7 @@ module sn_rnd_scale
   end
 
   // Stage 3: product plus half the divisor, split at 2^18
-  tags_t tags_q4;
+  epi_tags_t tags_q4;
   logic [LANES-1:0][HI_W-1:0] high_q4;
   logic [LANES-1:0] low_zero_q4;
   logic [LANES-1:0] negative_q4;
@@ -175,7 +160,7 @@ module sn_rnd_scale
   end
 
   // Stage 4: floor by 127 from the truncated series, low by at most one
-  tags_t tags_q5;
+  epi_tags_t tags_q5;
   logic [LANES-1:0][TRIAL_W-1:0] trial_q5;
   logic [LANES-1:0][7:0] high_low_q5;
   logic [LANES-1:0] low_zero_q5;
@@ -202,7 +187,7 @@ module sn_rnd_scale
   end
 
   // Stage 5: remainder correction and ties to even
-  tags_t tags_q6;
+  epi_tags_t tags_q6;
   logic [LANES-1:0][TRIAL_W-1:0] quotient_q6;
   logic [LANES-1:0] negative_q6;
 
@@ -252,7 +237,7 @@ module sn_rnd_scale
   assign fifo_push = stage_valid[LATENCY-1];
 
   sn_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH($bits(epi_beat_t)),
       .DEPTH(DEPTH)
   ) u_out_fifo (
       .clk(clk),

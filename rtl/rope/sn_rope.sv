@@ -29,17 +29,6 @@ module sn_rope
   localparam int DEPTH = LATENCY + 3;
   localparam int OCC_W = $clog2(DEPTH + 1);
 
-  typedef struct packed {
-    logic [LANES-1:0][ACT_W-1:0] value;
-    logic [POS_W-1:0] row;
-    logic [SLOT_W-1:0] slot;
-    logic [FDIM_W-1:0] col;
-    matrix_e matrix;
-    logic [LAYER_W-1:0] layer;
-    logic [AMAX_W-1:0] amax;
-    logic last;
-  } beat_t;
-
   function automatic logic is_rotated(input matrix_e matrix);
     return (matrix == MAT_Q) || (matrix == MAT_K);
   endfunction
@@ -83,7 +72,7 @@ module sn_rope
   end
 
   // Input buffer
-  beat_t buffer_mem[BUFFER];
+  epi_beat_t buffer_mem[BUFFER];
   logic [BUF_AW-1:0] write_ptr;
   logic [BUF_AW-1:0] read_ptr;
   logic [BUF_AW:0] buffer_count;
@@ -109,13 +98,15 @@ module sn_rope
     if (accept) begin
       buffer_mem[write_ptr] <= '{
           value: epi_in.value,
-          row: epi_in.row,
-          slot: epi_in.slot,
-          col: epi_in.col,
-          matrix: epi_in.matrix,
-          layer: epi_in.layer,
-          amax: epi_in.amax,
-          last: epi_in.last
+          tags: '{
+              row: epi_in.row,
+              slot: epi_in.slot,
+              col: epi_in.col,
+              matrix: epi_in.matrix,
+              layer: epi_in.layer,
+              amax: epi_in.amax,
+              last: epi_in.last
+          }
       };
     end
   end
@@ -123,7 +114,7 @@ module sn_rope
   // Issue. The first half of a head needs its partner two entries on; the
   // second half takes the copy saved when the first half left. Table writes
   // own the RAM port for their cycle.
-  beat_t head;
+  epi_beat_t head;
   logic [LANES-1:0][ACT_W-1:0] partner_ahead;
   logic [1:0] head_word;
   logic head_rotated;
@@ -134,8 +125,8 @@ module sn_rope
 
   assign head = buffer_mem[read_ptr];
   assign partner_ahead = buffer_mem[read_ptr+BUF_AW'(2)].value;
-  assign head_word = head.col[4:3];
-  assign head_rotated = is_rotated(head.matrix);
+  assign head_word = head.tags.col[4:3];
+  assign head_rotated = is_rotated(head.tags.matrix);
   assign partner = head_word[1] ? first_half[head_word[0]] : partner_ahead;
 
   always_comb begin
@@ -182,7 +173,7 @@ module sn_rope
   logic [PER_WORD-1:0][ROPE_W-1:0] sin_rdata;
   logic table_read;
 
-  assign read_addr  = TABLE_AW'({head.row, head_word[0]});
+  assign read_addr  = TABLE_AW'({head.tags.row, head_word[0]});
   assign table_read = issue && head_rotated;
   assign cos_addr   = cos_we ? table_waddr : read_addr;
   assign sin_addr   = sin_we ? table_waddr : read_addr;
@@ -212,7 +203,7 @@ module sn_rope
   );
 
   // Stage 1: the beat and its partner values while the tables are read
-  beat_t beat_q[1:LATENCY-1];
+  epi_beat_t beat_q[1:LATENCY-1];
   logic [LANES-1:0][ACT_W-1:0] partner_q1;
   logic [LANES-1:0][ACT_W-1:0] partner_q2;
   logic second_half_q[1:LATENCY-1];
@@ -263,11 +254,11 @@ module sn_rope
 
   // Last stage: R by 2^15 and S, straight into the FIFO
   logic [LANES-1:0][ROUND_W-1:0] rounded;
-  beat_t out_in;
+  epi_beat_t out_in;
   logic out_push;
   logic out_in_ready;
   logic out_valid;
-  beat_t out_beat;
+  epi_beat_t out_beat;
   logic [OCC_W-1:0] out_count;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_round
@@ -282,7 +273,7 @@ module sn_rope
 
   always_comb begin
     out_in = beat_q[LATENCY-1];
-    if (is_rotated(beat_q[LATENCY-1].matrix)) begin
+    if (is_rotated(beat_q[LATENCY-1].tags.matrix)) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (signed'(rounded[lane]) > signed'(ROUND_W'(ACT_MAX))) begin
           out_in.value[lane] = ACT_W'(ACT_MAX);
@@ -298,7 +289,7 @@ module sn_rope
   assign out_push = stage_valid[LATENCY-1];
 
   sn_fifo #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH($bits(epi_beat_t)),
       .DEPTH(DEPTH)
   ) u_out_fifo (
       .clk(clk),
@@ -316,12 +307,12 @@ module sn_rope
   assign out_pop = out_valid && epi_out.ready;
   assign epi_out.valid = out_valid;
   assign epi_out.value = out_beat.value;
-  assign epi_out.row = out_beat.row;
-  assign epi_out.slot = out_beat.slot;
-  assign epi_out.col = out_beat.col;
-  assign epi_out.matrix = out_beat.matrix;
-  assign epi_out.layer = out_beat.layer;
-  assign epi_out.amax = out_beat.amax;
-  assign epi_out.last = out_beat.last;
+  assign epi_out.row = out_beat.tags.row;
+  assign epi_out.slot = out_beat.tags.slot;
+  assign epi_out.col = out_beat.tags.col;
+  assign epi_out.matrix = out_beat.tags.matrix;
+  assign epi_out.layer = out_beat.tags.layer;
+  assign epi_out.amax = out_beat.tags.amax;
+  assign epi_out.last = out_beat.tags.last;
 
 endmodule

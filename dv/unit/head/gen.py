@@ -6,25 +6,14 @@ import sys
 from decimal import ROUND_HALF_EVEN, Decimal, getcontext
 from pathlib import Path
 
-ACT_MIN = -(1 << 19)
-ACT_MAX = (1 << 19) - 1
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from sn_model.contract import R, S, sample, sample_weights, top_list, xorshift32  # noqa: E402
+
 G_MAX = (1 << 18) - 1
 M_MAX = 1 << 19
-TOP_K = 40
 EXP_LAST = 1024
 MASK32 = (1 << 32) - 1
 XORSHIFT_SEED = 260500
-
-
-def R(n, d):
-    q, r = divmod(abs(n), d)
-    if 2 * r > d or (2 * r == d and q % 2 == 1):
-        q += 1
-    return -q if n < 0 else q
-
-
-def S(n):
-    return min(max(n, ACT_MIN), ACT_MAX)
 
 
 def embed(e, g):
@@ -50,45 +39,18 @@ def exp_entries():
 EXP = exp_entries()
 
 
-def ranked(logits):
-    return sorted(range(len(logits)), key=lambda v: (-logits[v], v))[:TOP_K]
-
-
-def top_weights(logits):
-    order = ranked(logits)
-    peak = logits[order[0]]
-    weights = []
-    for v in order:
-        j = R(R(5 * (peak - logits[v]), 4), 64)
-        weights.append(EXP[j] if j <= EXP_LAST else 0)
-    return order, weights
-
-
-def sample(logits, word):
-    order, weights = top_weights(logits)
-    target = (word * sum(weights)) >> 32
-    running = 0
-    for v, w in zip(order, weights):
-        running += w
-        if running > target:
-            return v
-    raise AssertionError("no entry above the target")
-
-
 def xorshift_words(count):
     state = XORSHIFT_SEED
     words = []
     for _ in range(count):
-        state ^= (state << 13) & MASK32
-        state ^= state >> 17
-        state ^= (state << 5) & MASK32
+        state = xorshift32(state)
         words.append(state)
     return words
 
 
 def boundary_words(logits, rank=None):
     """Words whose target equals a running sum exactly, and the word below."""
-    order, weights = top_weights(logits)
+    order, weights = sample_weights(logits, EXP)
     total = sum(weights)
     sums = [sum(weights[:i + 1]) for i in range(len(weights))]
     if rank is None:
@@ -98,8 +60,8 @@ def boundary_words(logits, rank=None):
     word = -((-sums[rank] << 32) // total)
     assert word <= MASK32 and (word * total) >> 32 == sums[rank]
     assert ((word - 1) * total) >> 32 == sums[rank] - 1
-    assert sample(logits, word) == order[rank + 1]
-    assert sample(logits, word - 1) == order[rank]
+    assert sample(logits, word, EXP) == order[rank + 1]
+    assert sample(logits, word - 1, EXP) == order[rank]
     return [word, word - 1]
 
 
@@ -160,7 +122,7 @@ class Case:
                                 " ".join(str(v) for v in q[32 * s:32 * s + 32]))
             self.out.extend(f"G {v}" for v in logits)
             self.out.append(f"R {word}")
-            self.out.append(f"C {sample(logits, word)}")
+            self.out.append(f"C {sample(logits, word, EXP)}")
             self.out.append(f"H {slot} {self.logit_base:x}")
         return logits
 
@@ -174,7 +136,7 @@ def spread_scale(case, q, lo, hi):
     m = 1
     while m <= M_MAX:
         logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
-        nonzero = sum(1 for w in top_weights(logits)[1] if w)
+        nonzero = sum(1 for w in sample_weights(logits, EXP)[1] if w)
         if lo <= nonzero <= hi:
             return m
         m = m * 5 // 4 + 1
@@ -258,18 +220,18 @@ def main():
                 logit_base=0x40000)
     q = random_codes(rng, case.d)
     m = spread_scale(case, q, 15, 32)
-    order = ranked([logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)])
+    order = top_list([logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)])
     case.e8[190] = list(case.e8[order[7]])
     case.g[190] = case.g[order[7]]
     case.write_image()
     out.append("M 1")
     out.append("P 80 40")
     logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
-    order = ranked(logits)
+    order = top_list(logits)
     assert 190 in order and logits[190] == logits[order[7]]
     # The second boundary falls between the tied pair, so the lower ID must come first
     rank = order.index(190) - 1
-    assert ranked(logits)[rank] < 190
+    assert top_list(logits)[rank] < 190
     case.sampled_heads(3, q, m, words + boundary_words(logits) + boundary_words(logits, rank))
 
     # A flush part way through a sampled row, then greedy and sampled again
@@ -289,7 +251,7 @@ def main():
     case.write_image()
     out.append("P 100 60")
     logits = [logit(q, m, case.e8[v], case.g[v]) for v in range(case.vocab)]
-    assert sum(1 for v in ranked(logits) if v > 255) >= 30
+    assert sum(1 for v in top_list(logits) if v > 255) >= 30
     case.sampled_heads(5, q, m, words[:4] + boundary_words(logits))
     out.append("M 0")
 

@@ -6,22 +6,12 @@ import random
 import sys
 from pathlib import Path
 
-ACT_MIN = -(1 << 19)
-ACT_MAX = (1 << 19) - 1
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from sn_model.contract import ACT_MAX, ACT_MIN, R, S  # noqa: E402
+
 VREG_X, VREG_H, VREG_A, VREG_F = 0, 1, 2, 3
 CREG_CODEBUF, CREG_FCODES = 0, 1
 OP_NORM, OP_A8 = 4, 5
-
-
-def R(n, d):
-    q, r = divmod(abs(n), d)
-    if 2 * r > d or (2 * r == d and q % 2 == 1):
-        q += 1
-    return -q if n < 0 else q
-
-
-def S(n):
-    return min(max(n, ACT_MIN), ACT_MAX)
 
 
 def rmsnorm(x, w):

@@ -6,19 +6,14 @@ import sys
 from decimal import ROUND_HALF_EVEN, Decimal, localcontext
 from pathlib import Path
 
-TOP_K = 40
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from sn_model.contract import TOP_K, R, xorshift32  # noqa: E402
+
 EXP_LIMIT = 1024
 MASK32 = (1 << 32) - 1
 LOGIT_MIN = -(1 << 31)
 LOGIT_MAX = (1 << 31) - 1
 SEED = 260500
-
-
-def R(n, d):
-    q, r = divmod(abs(n), d)
-    if 2 * r > d or (2 * r == d and q % 2 == 1):
-        q += 1
-    return -q if n < 0 else q
 
 
 def exp_table():
@@ -65,13 +60,6 @@ def select(entries, word):
         if s > target:
             return total, target, ident
     raise ValueError("no entry above the target")
-
-
-def xorshift(state):
-    state ^= (state << 13) & MASK32
-    state ^= state >> 17
-    state ^= (state << 5) & MASK32
-    return state & MASK32
 
 
 def boundary_words(entries, count, rng):
@@ -193,21 +181,21 @@ def main():
     # Contract table
     w = Writer(EXP)
     for logits in logit_rows:
-        state = xorshift(state)
+        state = xorshift32(state)
         words = [0, MASK32, state] + boundary_words(weights(logits), 2, rng)
         for word in words:
             w.add(logits, word, -1)
 
     # Flushes in the stream and during the walk
     for v, abort in ((64, 20), (192, 192), (64, 64)):
-        state = xorshift(state)
+        state = xorshift32(state)
         w.add(row_q12(rng, v), state, abort)
     write(out, "contract", EXP, w.rows)
 
     # Ramp table on the rows that reach the cut
     w = Writer(RAMP)
     for logits in logit_rows[4:14] + logit_rows[-1:]:
-        state = xorshift(state)
+        state = xorshift32(state)
         words = [0, MASK32, state] + boundary_words(weights(logits, RAMP), 2, rng)
         for word in words:
             w.add(logits, word, -1)
