@@ -324,3 +324,46 @@ for all of its data. A write request names a 16-byte aligned address and a beat
 count, and the beats follow with their strobes. ``sn_dma`` collects each
 burst's data before it issues the address, so the W channel never waits on a
 unit.
+
+Status counts
+~~~~~~~~~~~~~
+
+``GENERATED`` and ``SCORED`` follow the write responses, not the moment a unit
+hands its data to ``sn_dma``. Each burst in ``sn_dma_wr`` carries the kind of
+request it came from. Every head write is one logits row, and a cmd write is a
+token write while ``sn_cmd`` holds ``dma_ctl.wr_token``. When a B response
+arrives, ``sn_dma_wr`` reports it to ``sn_cmd`` on the signals below. With one
+write ID the responses come back in issue order, so ``sn_cmd_job`` only counts.
+A token counts on its OKAY response and a row on the OKAY response to its last
+burst, and the first error of a kind stops that count for the rest of the job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``wr_token``
+     - cmd to dma
+     - The cmd write request is a token write
+   * - ``resp_token``
+     - dma to cmd
+     - Response to a token write
+   * - ``resp_row``
+     - dma to cmd
+     - Response to a burst of a logits row
+   * - ``resp_last``
+     - dma to cmd
+     - The burst ends its request
+   * - ``resp_ok``
+     - dma to cmd
+     - The response was OKAY
+
+A burst dropped from the queue at a flush never gets a response, so it is never
+counted. Counting carries on after a fault, because every burst already
+presented on AW is completed first. The report comes one cycle after B, and
+``wr_idle`` stays low until it has gone out, so the counts are final when the
+ring writes the status block. For example, if row 5 of a scoring job gets
+SLVERR on its second burst, the job reports ``SCORED`` = 5 even when rows 6 and
+7 were issued before and came back OKAY. The job loop keeps its own step count
+for its end test.

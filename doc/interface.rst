@@ -141,7 +141,8 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - ``STATUS``
      - RO
      - 0
-     - bit 0 ``BUSY`` (a job is in progress); bit 1 ``PENDING`` (head differs from tail)
+     - bit 0 ``BUSY`` (a slot has been taken and the head has not yet advanced
+       past it); bit 1 ``PENDING`` (head differs from tail)
    * - 0x010
      - ``RING_BASE``
      - RW
@@ -179,12 +180,14 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - 0
      - bits 7:0 completion code of the first error; bit 8 ``RING_ERR`` (the
        descriptor fetch or status write failed); bit 31 ``VALID``. Writing 1 to
-       bit 31 clears the log so the next error is recorded
+       bit 31 clears the whole log (``ERR_CODE``, ``ERR_DETAIL`` and ``ERR_SLOT``
+       read zero) so the next error is recorded
    * - 0x02C
      - ``ERR_DETAIL``
      - RO
      - 0
-     - Detail word of the first error (see Completion codes)
+     - Detail word of the first error (see Completion codes). After a failed
+       status write it is the ``DETAIL`` the block would have carried
    * - 0x030
      - ``ERR_SLOT``
      - RO
@@ -225,8 +228,8 @@ Register access rules
 - ``RING_BASE`` and ``RING_SIZE`` can be written only while ``ENABLE`` is 0 and
   ``BUSY`` is 0. A write at any other time is ignored and returns PSLVERR. A
   write that is accepted also sets ``RING_HEAD`` and ``RING_TAIL`` to zero.
-- A ``RING_TAIL`` write with a value not below ``RING_SIZE`` is ignored and
-  returns PSLVERR. The doorbell can be written at any time, including while a
+- A ``RING_TAIL`` write whose bits 15:0 are not below ``RING_SIZE`` is ignored
+  and returns PSLVERR. Bits 31:16 of the written value are ignored. The doorbell can be written at any time, including while a
   job runs. The engine compares head and tail again after every job.
 - The engine takes slot ``RING_HEAD`` whenever ``ENABLE`` is 1, no job is in
   progress and ``RING_HEAD`` differs from ``RING_TAIL``. After a job it sets
@@ -267,7 +270,7 @@ All fields are little endian.
    * - 0
      - 8
      - ``KV_EN``
-     - Use the K/V cache for cached decode
+     - Use the K/V cache for cached decode. Ignored in scoring
    * - 4
      - 7:0
      - ``L``
@@ -409,7 +412,7 @@ Completion codes
    * - 3
      - BAD_TOKEN
      - A token read from the sequence is not below V
-     - Index in the sequence of the first such token read
+     - Lowest index in the sequence among such tokens read
    * - 4
      - BAD_TRIT
      - A fetched weight byte holds code 3
@@ -430,15 +433,23 @@ Completion codes
 
 On every code but OK, ``IRQ_STATUS.ERROR`` is set and the error log records the
 code if it is empty. Tokens and logits written before the fault stay in memory.
-``GENERATED`` and ``SCORED`` count only what was completely written.
+
+``GENERATED`` and ``SCORED`` follow the write responses. ``GENERATED`` is the
+number of the job's tokens, counted from the first, whose write received an
+OKAY response. ``SCORED`` is the number of logit rows, counted from the first,
+all of whose write bursts received OKAY responses. A token or row after the
+first one that failed or was never issued is not counted, even if a later write
+succeeded, so every token and row that the status block counts is in memory.
+For example, a scoring job whose third row gets SLVERR on one of its bursts
+reports ``SCORED`` = 2, whether or not the fourth row was written.
 
 Ring access errors
 ~~~~~~~~~~~~~~~~~~
 
 When the descriptor read itself returns SLVERR or DECERR, the engine writes a
-status block with the matching code and the slot address as detail, sets
-``ERR_CODE.RING_ERR``, raises ``IRQ_STATUS.ERROR``, advances the head and goes on
-with the next slot. When the status write returns an error, the code the block
+status block with the matching code and the slot address as detail, records
+the code with ``RING_ERR`` set in the error log (if the log is empty), raises
+``IRQ_STATUS.ERROR``, advances the head and goes on with the next slot. When the status write returns an error, the code the block
 would have carried is recorded in ``ERR_CODE`` with ``RING_ERR`` set (if the log
 is empty), ``IRQ_STATUS.ERROR`` is raised and the head advances as usual. The
 ring never halts on its own, so a host sleeping on ``irq`` always wakes, and a
@@ -581,8 +592,8 @@ Scoring
 Scoring follows the contract's window rule. With ``end = 0`` and ``N = P - 1``,
 each window is ``new_end = min(N, end + (C if end = 0 else C/2))``,
 ``start = max(0, new_end - C)``, input tokens ``start`` to ``new_end - 1``, and
-the rows from ``end - start`` to the last are written. ``SCORED`` counts rows
-written.
+the rows from ``end - start`` to the last are written. ``SCORED`` counts the
+rows written, as the status block section defines.
 
 K/V cache
 ~~~~~~~~~
@@ -597,15 +608,20 @@ Faults
 
 On a fault (BAD_TOKEN, BAD_TRIT, AXI_SLVERR, AXI_DECERR) or an abort, the engine
 stops issuing work, lets every read burst already issued finish, completes
-every write burst already issued, and only then writes the status block and
-raises the interrupt. The next descriptor is then taken as usual and runs
-correctly. The error log keeps the first error until the host clears it.
+every write burst already issued on the AW channel, and only then writes the
+status block and raises the interrupt. A write still queued inside the engine
+at that point may be issued or dropped. It counts only if it was issued and
+answered OKAY, and nothing of the job is written after its status block. The
+next descriptor is then taken as usual and runs correctly. The error log keeps
+the first error until the host clears it.
 
 Reset
 -----
 
-``rst_n`` resets the whole engine in one cycle. While it is low, ``pready`` is
-low, no AXI valid is asserted and ``rready`` and ``bready`` are low. After reset
+``rst_n`` resets the whole engine in one cycle. While it is low, ``pready``,
+``rready`` and ``bready`` are low, because they are gated by ``rst_n`` itself.
+The AXI valid outputs come from flops, so they are low from the first clock
+edge that samples ``rst_n`` low until the engine leaves reset. After reset
 every register holds its reset value, so the ring is disabled and empty. An APB
 access in the first cycle after reset completes normally. No result depends on
 scratchpad or table contents from before a job wrote them.

@@ -326,6 +326,10 @@ module sn_cmd
       .wr_open(job_wr_open),
       .dma_wr_idle(dma_ctl.wr_idle),
       .dma_err(dma_ctl.err),
+      .resp_token(dma_ctl.resp_token),
+      .resp_row(dma_ctl.resp_row),
+      .resp_last(dma_ctl.resp_last),
+      .resp_ok(dma_ctl.resp_ok),
       .token_err(token_err),
       .token_err_index(token_err_index)
   );
@@ -398,7 +402,9 @@ module sn_cmd
   assign dma_rd.req_addr = fetching ? ring_rd_addr : job_rd_addr;
   assign dma_rd.req_words = fetching ? ring_rd_words : job_rd_words;
 
+  // Every job write is a token write, and the ring writes only status blocks
   assign ring_owns_wr = ring_wr_valid || ring_wr_data_valid;
+  assign dma_ctl.wr_token = !ring_owns_wr;
   assign dma_wr.req_valid = ring_owns_wr ? ring_wr_valid : job_wr_valid;
   assign dma_wr.req_addr = ring_owns_wr ? ring_wr_addr : job_wr_addr;
   assign dma_wr.req_beats = ring_owns_wr ? ring_wr_beats : job_wr_beats;

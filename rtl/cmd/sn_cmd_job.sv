@@ -6,7 +6,8 @@
 // answered. Token reads start on the 4-byte word below the first token, so an
 // odd start brings one extra leading token that we drop. In sampled generation
 // each step reads its random word just before the prefill and holds it for the
-// head.
+// head. GENERATED and SCORED follow the write responses that sn_dma reports,
+// so a fault cannot leave a token or row counted that is not in memory.
 module sn_cmd_job
   import sn_pkg::*;
 #(
@@ -77,6 +78,12 @@ module sn_cmd_job
     input logic dma_wr_idle,
     input logic dma_err,
 
+    // Write responses
+    input logic resp_token,
+    input logic resp_row,
+    input logic resp_last,
+    input logic resp_ok,
+
     // Bad token
     output logic token_err,
     output logic [SEQ_W-1:0] token_err_index
@@ -145,6 +152,9 @@ module sn_cmd_job
   logic [ADDR_W-1:0] rand_addr;
   logic rand_read;
   logic rand_load;
+  logic [SEQ_W-1:0] steps;
+  logic token_failed;
+  logic row_failed;
 
   // Fill
   logic [ADDR_W-1:0] fill_addr;
@@ -294,8 +304,7 @@ module sn_cmd_job
         J_TOKEN_GAP: state <= J_TOKEN_WAIT;
         J_TOKEN_WAIT: if (dma_wr_idle) state <= J_TOKEN_DONE;
         J_TOKEN_DONE: if (!dma_err) state <= J_GEN_NEXT;
-        J_GEN_NEXT:
-        state <= (token == TOKEN_W'(EOS_TOKEN) || generated == count) ? J_DONE : J_APPEND;
+        J_GEN_NEXT: state <= (token == TOKEN_W'(EOS_TOKEN) || steps == count) ? J_DONE : J_APPEND;
         J_APPEND: state <= run_entry;
 
         J_SCORE_NEXT: state <= (new_end == seq_last) ? J_DONE : J_SCORE_SPAN;
@@ -317,15 +326,40 @@ module sn_cmd_job
     end
   end
 
-  // Counts. A token counts once its write has been answered without an error,
-  // and we give the error one extra cycle to show up after wr_idle.
+  // Steps whose token write has been answered, for the loop's own end test
+  always_ff @(posedge clk) begin
+    if (state == J_SHAPE) begin
+      steps <= '0;
+    end else if (state == J_TOKEN_DONE && !dma_err && !halt) begin
+      steps <= steps + 1'b1;
+    end
+  end
+
+  // Status counts. Responses come back in issue order, so we count the
+  // leading OKAY ones of each kind and stop at the first error. A row counts
+  // at the response to its last burst. Responses keep counting after a halt,
+  // because every write already on AW is answered before the status block.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       generated <= '0;
       scored <= '0;
+      token_failed <= 1'b0;
+      row_failed <= 1'b0;
     end else begin
-      if (state == J_TOKEN_DONE && !dma_err && !halt) generated <= generated + 1'b1;
-      if (state == J_RUN_WAIT && head_done && scoring && !halt) scored <= scored + 1'b1;
+      if (resp_token) begin
+        if (!resp_ok) begin
+          token_failed <= 1'b1;
+        end else if (resp_last && !token_failed) begin
+          generated <= generated + 1'b1;
+        end
+      end
+      if (resp_row && scoring) begin
+        if (!resp_ok) begin
+          row_failed <= 1'b1;
+        end else if (resp_last && !row_failed) begin
+          scored <= scored + 1'b1;
+        end
+      end
     end
   end
 

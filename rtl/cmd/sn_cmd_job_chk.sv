@@ -24,8 +24,26 @@ module sn_cmd_job_chk
     input logic rand_load,
     input logic sampled,
     input logic [31:0] rand_word,
-    input logic [ADDR_W-1:0] rand_addr
+    input logic [ADDR_W-1:0] rand_addr,
+    input logic clear,
+    input logic scoring,
+    input logic resp_token,
+    input logic resp_row,
+    input logic resp_last,
+    input logic resp_ok,
+    input logic token_failed,
+    input logic row_failed,
+    input logic [SEQ_W-1:0] generated,
+    input logic [SEQ_W-1:0] scored
 );
+
+  logic token_counts;
+  logic row_counts;
+  logic [SEQ_W-1:0] generated_next;
+  logic [SEQ_W-1:0] scored_next;
+
+  assign token_counts = resp_token && resp_ok && resp_last && !token_failed;
+  assign row_counts   = resp_row && scoring && resp_ok && resp_last && !row_failed;
 
   a_rd_held :
   assert property (@(posedge clk) disable iff (!rst_n || halt)
@@ -62,6 +80,34 @@ module sn_cmd_job_chk
   assert property (@(posedge clk) disable iff (!rst_n) rand_read |-> sampled);
   a_rand_held :
   assert property (@(posedge clk) disable iff (!rst_n) !rand_load |=> $stable(rand_word));
+
+  // Status counts move only on an OKAY response ahead of any failed one
+  always_ff @(posedge clk) begin
+    generated_next <= generated + SEQ_W'(token_counts);
+    scored_next <= scored + SEQ_W'(row_counts);
+  end
+
+  a_generated_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (generated == generated_next));
+  a_scored_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (scored == scored_next));
+  a_token_failed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (token_failed && !clear) |=> token_failed);
+  a_row_failed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_failed && !clear) |=> row_failed);
+  a_token_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_token |-> (resp_last && !resp_row));
+  a_scored_in_scoring :
+  assert property (@(posedge clk) disable iff (!rst_n) (scored != '0) |-> scoring);
+
+  // Counts after a fault, and a row answered OKAY behind a failed one
+  c_token_counted_in_halt :
+  cover property (@(posedge clk) disable iff (!rst_n) halt && token_counts);
+  c_row_counted_in_halt :
+  cover property (@(posedge clk) disable iff (!rst_n) halt && row_counts);
+  c_row_after_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_row && resp_ok && row_failed);
+
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       (run_valid && run_prefill) |-> (window_rows != '0 && window_rows <= window_size));

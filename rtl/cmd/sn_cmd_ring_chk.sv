@@ -9,6 +9,8 @@ module sn_cmd_ring_chk
     input logic rd_req_valid,
     input logic wr_req_valid,
     input logic wr_data_valid,
+    input logic wr_data_ready,
+    input logic [BEAT_W-1:0] wr_data,
     input logic [BEAT_BYTES-1:0] wr_strb,
     input logic dma_rd_idle,
     input logic dma_wr_idle,
@@ -30,6 +32,12 @@ module sn_cmd_ring_chk
   ) |-> $past(
       dma_rd_idle && dma_wr_idle
   ));
+  // The counts in the status beat are final once it is presented
+  a_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_data_valid && !wr_data_ready) |=>
+      (wr_data_valid && $stable(
+      wr_data
+  )));
   a_status_full_beat :
   assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid |-> (wr_strb == '1));
   a_fetch_only :

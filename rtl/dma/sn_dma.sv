@@ -2,7 +2,8 @@
 // splits and issues bursts, and sn_dma_realign, which shifts each returning
 // stream to its request's word offset. Writes go through sn_dma_wr. Here we
 // flatten the client interfaces, fix the constant AXI fields, merge response
-// errors and hold every valid and ready low during reset.
+// errors and hold every valid and ready low during reset. Every head write is
+// one logits row, and a cmd write is a token write while sn_cmd says so.
 module sn_dma
   import sn_pkg::*;
 (
@@ -73,6 +74,7 @@ module sn_dma
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+  localparam logic [2:0] ROW_CLIENTS = 3'b010;
 
   logic flush;
 
@@ -96,6 +98,7 @@ module sn_dma
   logic [WR_CLIENTS-1:0][BEAT_W-1:0] wr_data;
   logic [WR_CLIENTS-1:0][BEAT_BYTES-1:0] wr_strb;
   logic [WR_CLIENTS-1:0] wr_data_last;
+  logic [WR_CLIENTS-1:0] wr_req_token;
 
   // Read path
   logic ar_valid;
@@ -170,6 +173,8 @@ module sn_dma
   assign wr_data = {wr_spm.data, wr_head.data, wr_cmd.data};
   assign wr_strb = {wr_spm.strb, wr_head.strb, wr_cmd.strb};
   assign wr_data_last = {wr_spm.data_last, wr_head.data_last, wr_cmd.data_last};
+
+  assign wr_req_token = {2'b00, ctl.wr_token};
 
   assign wr_cmd.req_ready = wr_req_ready[0];
   assign wr_cmd.data_ready = wr_data_ready[0];
@@ -250,6 +255,8 @@ module sn_dma
       .data_ready(wr_data_ready),
       .data(wr_data),
       .strb(wr_strb),
+      .req_token(wr_req_token),
+      .req_row(ROW_CLIENTS),
       .aw_valid(aw_valid),
       .aw_ready(m_axi_awready),
       .aw_addr(m_axi_awaddr),
@@ -264,6 +271,10 @@ module sn_dma
       .err(wr_err),
       .err_code(wr_err_code),
       .err_addr(wr_err_addr),
+      .resp_token(ctl.resp_token),
+      .resp_row(ctl.resp_row),
+      .resp_last(ctl.resp_last),
+      .resp_ok(ctl.resp_ok),
       .wr_beat(perf.wr_beat),
       .idle(wr_path_idle)
   );

@@ -4,6 +4,8 @@
 // are in the buffer, and its W beats are read out only after its AW handshake,
 // so W never waits on a client. A flush drops the request, the queued bursts
 // and their data, and drains every burst whose address has been presented.
+// Bursts of token and row requests carry their kind to the response stage,
+// which reports each of their responses.
 module sn_dma_wr
   import sn_pkg::*;
 #(
@@ -23,6 +25,8 @@ module sn_dma_wr
     output logic [CLIENTS-1:0] data_ready,
     input logic [CLIENTS-1:0][BEAT_W-1:0] data,
     input logic [CLIENTS-1:0][BEAT_BYTES-1:0] strb,
+    input logic [CLIENTS-1:0] req_token,
+    input logic [CLIENTS-1:0] req_row,
 
     // AXI write address
     output logic aw_valid,
@@ -46,6 +50,12 @@ module sn_dma_wr
     output code_e err_code,
     output logic [ADDR_W-1:0] err_addr,
 
+    // Responses to token and row bursts
+    output logic resp_token,
+    output logic resp_row,
+    output logic resp_last,
+    output logic resp_ok,
+
     output logic wr_beat,
     output logic idle
 );
@@ -62,9 +72,21 @@ module sn_dma_wr
   localparam int WOUT_CW = $clog2(WOUT_DEPTH + 1);
 
   typedef struct packed {
+    logic token;
+    logic row;
+    logic last;
+  } tag_t;
+
+  typedef struct packed {
     logic [BEAT_ADDR_W-1:0] addr;
     logic [3:0] len;
+    tag_t tag;
   } burst_t;
+
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    tag_t tag;
+  } resp_t;
 
   typedef struct packed {
     logic [BEAT_W-1:0] data;
@@ -77,6 +99,8 @@ module sn_dma_wr
   // Collector state
   logic req_active;
   logic [CLIENT_W-1:0] req_client;
+  logic req_token_q;
+  logic req_row_q;
   logic [BEAT_ADDR_W-1:0] cur_addr;
   logic [DMA_BEATS_W-1:0] cur_rem;
   logic [LEN_W-1:0] cur_count;
@@ -99,15 +123,17 @@ module sn_dma_wr
   logic queue_ready;
   logic queue_valid;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  burst_t queue_in;
   burst_t queue_head;
   logic aw_load;
 
   logic aw_valid_q;
-  burst_t aw_q;
+  logic [BEAT_ADDR_W-1:0] aw_addr_q;
+  logic [3:0] aw_len_q;
 
   logic resp_ready;
   logic resp_valid;
-  logic [BEAT_ADDR_W-1:0] resp_addr;
+  resp_t resp_head;
   logic [$clog2(OUTSTANDING_MAX+1)-1:0] resp_count;
 
   logic wlen_ready;
@@ -132,6 +158,9 @@ module sn_dma_wr
   logic err_q;
   code_e err_code_q;
   logic [ADDR_W-1:0] err_addr_q;
+  logic report_q;
+  tag_t report_tag_q;
+  logic report_ok_q;
   logic wr_beat_q;
 
   // Request arbitration
@@ -186,6 +215,8 @@ module sn_dma_wr
   always_ff @(posedge clk) begin
     if (req_accept) begin
       req_client <= accept_index;
+      req_token_q <= req_token[accept_index];
+      req_row_q <= req_row[accept_index];
       cur_addr <= req_addr[accept_index][ADDR_W-1:4];
       cur_rem <= req_beats[accept_index];
       cur_count <= '0;
@@ -247,6 +278,12 @@ module sn_dma_wr
   end
 
   // Collected bursts
+  assign queue_in = '{
+          addr: cur_addr,
+          len: 4'(cur_len - LEN_W'(1)),
+          tag: '{token: req_token_q, row: req_row_q, last: cur_rem == DMA_BEATS_W'(cur_len)}
+      };
+
   sn_fifo #(
       .WIDTH($bits(burst_t)),
       .DEPTH(QUEUE_DEPTH)
@@ -256,7 +293,7 @@ module sn_dma_wr
       .flush(flush),
       .in_valid(burst_done),
       .in_ready(queue_ready),
-      .in_data({cur_addr, 4'(cur_len - LEN_W'(1))}),
+      .in_data(queue_in),
       .out_valid(queue_valid),
       .out_ready(aw_load),
       .out_data(queue_head),
@@ -278,17 +315,18 @@ module sn_dma_wr
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw_q <= queue_head;
+      aw_addr_q <= queue_head.addr;
+      aw_len_q  <= queue_head.len;
     end
   end
 
   assign aw_valid = aw_valid_q;
-  assign aw_addr  = {aw_q.addr, 4'h0};
-  assign aw_len   = {4'h0, aw_q.len};
+  assign aw_addr  = {aw_addr_q, 4'h0};
+  assign aw_len   = {4'h0, aw_len_q};
 
   // Bursts awaiting B, entered at the AW stage to bound what is in flight
   sn_fifo #(
-      .WIDTH(BEAT_ADDR_W),
+      .WIDTH($bits(resp_t)),
       .DEPTH(OUTSTANDING_MAX)
   ) u_resp (
       .clk(clk),
@@ -296,10 +334,10 @@ module sn_dma_wr
       .flush(1'b0),
       .in_valid(aw_load),
       .in_ready(resp_ready),
-      .in_data(queue_head.addr),
+      .in_data({queue_head.addr, queue_head.tag}),
       .out_valid(resp_valid),
       .out_ready(b_valid),
-      .out_data(resp_addr),
+      .out_data(resp_head),
       .count(resp_count)
   );
 
@@ -313,7 +351,7 @@ module sn_dma_wr
       .flush(1'b0),
       .in_valid(aw_valid_q && aw_ready),
       .in_ready(wlen_ready),
-      .in_data(aw_q.len),
+      .in_data(aw_len_q),
       .out_valid(wlen_valid),
       .out_ready(read_issue && read_last),
       .out_data(wlen_head),
@@ -387,13 +425,34 @@ module sn_dma_wr
   always_ff @(posedge clk) begin
     if (b_valid) begin
       err_code_q <= b_resp[0] ? CODE_AXI_DECERR : CODE_AXI_SLVERR;
-      err_addr_q <= {resp_addr, 4'h0};
+      err_addr_q <= {resp_head.addr, 4'h0};
     end
   end
 
   assign err = err_q;
   assign err_code = err_code_q;
   assign err_addr = err_addr_q;
+
+  // Response reports, in step with the error report
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_q <= 1'b0;
+    end else begin
+      report_q <= b_valid && (resp_head.tag.token || resp_head.tag.row);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid) begin
+      report_tag_q <= resp_head.tag;
+      report_ok_q  <= !b_resp[1];
+    end
+  end
+
+  assign resp_token = report_q && report_tag_q.token;
+  assign resp_row = report_q && report_tag_q.row;
+  assign resp_last = report_tag_q.last;
+  assign resp_ok = report_ok_q;
 
   // Flush drain
   always_ff @(posedge clk) begin
@@ -408,6 +467,6 @@ module sn_dma_wr
   end
 
   assign idle = !req_active && !draining && (queue_count == '0) && (resp_count == '0) &&
-      (write_ptr == read_ptr) && !read_pending && (wout_count == '0) && !err_q;
+      (write_ptr == read_ptr) && !read_pending && (wout_count == '0) && !err_q && !report_q;
 
 endmodule

@@ -152,17 +152,47 @@ module tb_cmd;
     int unsigned addr;
     int beats;
     int taken;
+    bit token;
   } wr_req_t;
+
+  // A write burst as the bus sees it. Token and row bursts name their item,
+  // the token or logits row they belong to, in the order the job wrote them.
+  typedef enum int {
+    KIND_PLAIN,
+    KIND_TOKEN,
+    KIND_ROW
+  } kind_e;
+
+  typedef enum int {
+    ITEM_PENDING,
+    ITEM_OK,
+    ITEM_FAILED,
+    ITEM_DROPPED
+  } item_e;
+
+  typedef struct {
+    int unsigned addr;
+    int beats;
+    bit last;
+    kind_e kind;
+    int item;
+    logic [BEAT_W-1:0] data;
+    logic [BEAT_BYTES-1:0] strb;
+    bit bad;
+    longint due;
+  } burst_t;
 
   rd_req_t rd_queue[$];
   wr_req_t wr_queue[$];
-  longint b_due[$];
-  int unsigned b_addr[$];
-  bit b_err[$];
+  burst_t queued[$];
+  burst_t issued[$];
+  item_e token_items[$];
+  item_e row_items[$];
+  longint last_b_due;
   longint spill_writes[$];
   int rd_beat;
   int rd_count;
-  int wr_count;
+  logic wr_idle_q;
   logic rd_ready_q;
   logic wr_ready_q;
   logic data_ready_q;
@@ -179,18 +209,83 @@ module tb_cmd;
   int unsigned rd_log_addr[$];
   int rd_log_words[$];
   int flushes;
-  int token_writes_ok;
+
+  // Bus knobs. A stalled AW keeps bursts queued, and a flush drops the queued
+  // ones unless flush_keeps_queued is set.
+  bit aw_stall;
+  bit flush_keeps_queued;
+  int b_lat_min;
+  int b_lat_max;
+
+  op_t head_done_op;
+  desc_t cur;
 
   assign dma_rd.req_ready  = rd_ready_q;
   assign dma_wr.req_ready  = wr_ready_q;
   assign dma_wr.data_ready = data_ready_q;
   assign dma_ctl.rd_idle   = (rd_count == 0);
-  assign dma_ctl.wr_idle   = (wr_count == 0) && (spill_writes.size() == 0);
+  assign dma_ctl.wr_idle   = wr_idle_q && (spill_writes.size() == 0);
 
   function automatic bit in_range(input int unsigned addr, input int unsigned lo,
                                   input int unsigned hi);
     return (addr >= lo) && (addr < hi);
   endfunction
+
+  function automatic bit burst_bad(input int unsigned addr, input int beats);
+    return (wr_err_lo < addr + 16 * beats) && (wr_err_hi > addr) && (wr_err_hi > wr_err_lo);
+  endfunction
+
+  // Leading OK tokens or rows, which the status block counts
+  function automatic int leading_ok(input item_e items[$]);
+    int n;
+    n = 0;
+    while (n < items.size() && items[n] == ITEM_OK) n++;
+    return n;
+  endfunction
+
+  function automatic int count_items(input item_e items[$], input item_e state);
+    int n;
+    n = 0;
+    foreach (items[i]) if (items[i] == state) n++;
+    return n;
+  endfunction
+
+  // A logits row goes out in bursts of up to 16 beats inside a 4 KiB page
+  task automatic queue_row(input int unsigned addr, input int beats);
+    burst_t burst;
+    int room;
+    burst = '{kind: KIND_PLAIN, default: 0};
+    burst.kind = KIND_ROW;
+    burst.item = row_items.size();
+    row_items.push_back(ITEM_PENDING);
+    while (beats > 0) begin
+      room = (4096 - addr % 4096) / 16;
+      burst.addr = addr;
+      burst.beats = (beats < 16) ? beats : 16;
+      if (burst.beats > room) burst.beats = room;
+      burst.last = (burst.beats == beats);
+      burst.bad  = burst_bad(addr, burst.beats);
+      queued.push_back(burst);
+      addr += 16 * burst.beats;
+      beats -= burst.beats;
+    end
+  endtask
+
+  task automatic drop_item(input burst_t burst);
+    if (burst.kind == KIND_TOKEN && token_items[burst.item] == ITEM_PENDING)
+      token_items[burst.item] = ITEM_DROPPED;
+    if (burst.kind == KIND_ROW && row_items[burst.item] == ITEM_PENDING)
+      row_items[burst.item] = ITEM_DROPPED;
+  endtask
+
+  task automatic answer_item(input burst_t burst);
+    item_e state;
+    state = burst.bad ? ITEM_FAILED : (burst.last ? ITEM_OK : ITEM_PENDING);
+    if (burst.kind == KIND_TOKEN && token_items[burst.item] != ITEM_FAILED)
+      token_items[burst.item] = state;
+    if (burst.kind == KIND_ROW && row_items[burst.item] != ITEM_FAILED)
+      row_items[burst.item] = state;
+  endtask
 
   always @(posedge clk) begin
     logic read_err;
@@ -201,34 +296,39 @@ module tb_cmd;
     dma_ctl.err <= 1'b0;
     dma_ctl.err_code <= CODE_NONE;
     dma_ctl.err_addr <= '0;
+    dma_ctl.resp_token <= 1'b0;
+    dma_ctl.resp_row <= 1'b0;
+    dma_ctl.resp_last <= 1'b0;
+    dma_ctl.resp_ok <= 1'b0;
     if (!rst_n) begin
       rd_queue.delete();
       wr_queue.delete();
-      b_due.delete();
-      b_addr.delete();
-      b_err.delete();
+      queued.delete();
+      issued.delete();
+      token_items.delete();
+      row_items.delete();
+      last_b_due = 0;
       rd_beat <= 0;
       rd_count <= 0;
-      wr_count <= 0;
+      wr_idle_q <= 1'b1;
       rd_ready_q <= 1'b0;
       wr_ready_q <= 1'b0;
       data_ready_q <= 1'b0;
       rd_reqs <= 0;
       wr_reqs <= 0;
       flushes <= 0;
-      token_writes_ok <= 0;
     end else if (count_clear) begin
       rd_log_addr.delete();
       rd_log_words.delete();
+      token_items.delete();
+      row_items.delete();
       rd_reqs <= 0;
       wr_reqs <= 0;
       flushes <= 0;
-      token_writes_ok <= 0;
     end else begin
       int rd_delta;
-      int wr_delta;
+      burst_t burst;
       rd_delta = 0;
-      wr_delta = 0;
       read_err = 1'b0;
       if (dma_ctl.flush) flushes <= flushes + 1;
 
@@ -287,7 +387,8 @@ module tb_cmd;
         end
       end
 
-      // Write requests and data
+      // Write requests and data of the cmd client. Anything outside the
+      // ring is a token write.
       if (dma_wr.req_valid && dma_wr.req_ready) begin
         wr_req_t entry;
         if (dma_wr.req_addr[3:0] != 0 || dma_wr.req_beats != 1)
@@ -295,46 +396,80 @@ module tb_cmd;
         entry.addr  = dma_wr.req_addr;
         entry.beats = int'(dma_wr.req_beats);
         entry.taken = 0;
+        entry.token = !in_range(dma_wr.req_addr, RING_BASE, RING_BASE + 64 * RING_SIZE);
+        if (dma_ctl.wr_token != entry.token)
+          $fatal(1, "wr_token %0b on the write to %h", dma_ctl.wr_token, dma_wr.req_addr);
         wr_queue.push_back(entry);
         wr_reqs <= wr_reqs + 1;
-        wr_delta += 1;
       end
       if (dma_wr.data_valid && dma_wr.data_ready) begin
-        bit bad;
         if (wr_queue.size() == 0) $fatal(1, "write data before its request");
-        bad = in_range(wr_queue[0].addr, wr_err_lo, wr_err_hi);
-        if (!bad) begin
-          for (int b = 0; b < BEAT_BYTES; b++) begin
-            if (dma_wr.strb[b]) mem[wr_queue[0].addr+b] = dma_wr.data[8*b+:8];
-          end
-        end
         wr_queue[0].taken++;
         if (dma_wr.data_last != (wr_queue[0].taken == wr_queue[0].beats))
           $fatal(1, "write last flag out of place");
-        if (dma_wr.data_last) begin
-          b_due.push_back(cycle + longint'($urandom_range(MAX_LATENCY, 3)));
-          b_addr.push_back(wr_queue[0].addr);
-          b_err.push_back(bad);
-          if (!bad && dma_wr.strb != '1) token_writes_ok <= token_writes_ok + 1;
-          void'(wr_queue.pop_front());
+        burst = '{kind: KIND_PLAIN, default: 0};
+        burst.addr = wr_queue[0].addr;
+        burst.beats = 1;
+        burst.last = 1'b1;
+        burst.kind = wr_queue[0].token ? KIND_TOKEN : KIND_PLAIN;
+        burst.data = dma_wr.data;
+        burst.strb = dma_wr.strb;
+        burst.bad = burst_bad(burst.addr, 1);
+        if (wr_queue[0].token) begin
+          burst.item = token_items.size();
+          token_items.push_back(ITEM_PENDING);
+        end
+        queued.push_back(burst);
+        void'(wr_queue.pop_front());
+      end
+
+      // Logits rows of the head unit, handed over as its operation ends
+      if (op_head.done && head_done_op.kind == OP_HEAD) begin
+        queue_row(head_done_op.addr, cur.vocab / 4);
+      end
+
+      // A flush finds no half-taken write and drops the queued bursts
+      if (dma_ctl.flush) begin
+        if (wr_queue.size() != 0) $fatal(1, "flush with a write request taken but not its data");
+        if (!flush_keeps_queued) begin
+          foreach (queued[i]) drop_item(queued[i]);
+          queued.delete();
         end
       end
 
-      // Write responses
-      if (b_due.size() != 0 && cycle >= b_due[0] && !read_err) begin
-        if (b_err[0]) begin
+      // Issue on AW, where the memory takes the data
+      if (queued.size() != 0 && !aw_stall && $urandom_range(3, 0) != 0) begin
+        burst = queued.pop_front();
+        if (!burst.bad && burst.kind != KIND_ROW) begin
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            if (burst.strb[b]) mem[burst.addr+b] = burst.data[8*b+:8];
+          end
+        end
+        burst.due = cycle + longint'($urandom_range(b_lat_max, b_lat_min));
+        if (burst.due < last_b_due) burst.due = last_b_due;
+        last_b_due = burst.due;
+        issued.push_back(burst);
+      end
+
+      // Write responses in issue order
+      if (issued.size() != 0 && cycle >= issued[0].due && !read_err) begin
+        burst = issued.pop_front();
+        if (burst.bad) begin
           dma_ctl.err <= 1'b1;
           dma_ctl.err_code <= wr_err_code;
-          dma_ctl.err_addr <= b_addr[0];
+          dma_ctl.err_addr <= burst.addr;
         end
-        void'(b_due.pop_front());
-        void'(b_addr.pop_front());
-        void'(b_err.pop_front());
-        wr_delta -= 1;
+        if (burst.kind != KIND_PLAIN) begin
+          dma_ctl.resp_token <= (burst.kind == KIND_TOKEN);
+          dma_ctl.resp_row <= (burst.kind == KIND_ROW);
+          dma_ctl.resp_last <= burst.last;
+          dma_ctl.resp_ok <= !burst.bad;
+          answer_item(burst);
+        end
       end
 
       rd_count <= rd_count + rd_delta;
-      wr_count <= wr_count + wr_delta;
+      wr_idle_q <= (wr_queue.size() == 0) && (queued.size() == 0) && (issued.size() == 0);
       rd_ready_q <= ($urandom_range(1, 0) != 0);
       wr_ready_q <= ($urandom_range(1, 0) != 0);
       data_ready_q <= ($urandom_range(1, 0) != 0);
@@ -349,7 +484,6 @@ module tb_cmd;
   op_t tmx_done_op;
   op_t nrm_done_op;
   op_t att_done_op;
-  op_t head_done_op;
   int wld_accepted;
   int tmx_accepted;
   int nrm_accepted;
@@ -945,7 +1079,6 @@ module tb_cmd;
   endtask
 
   // Section addresses at the table load
-  desc_t cur;
   bit job_checked;
 
   always_ff @(posedge clk) begin
@@ -1207,6 +1340,21 @@ module tb_cmd;
     wait_done(done, 2_000_000);
     expect_status(slot, done, CODE_OK, 0, 1'b0, want_generated, want_scored, 1'b1);
     expect_ops(1'b1);
+    if (leading_ok(
+            token_items
+        ) != ((d.mode != 2) ? want_generated : 0) || (d.mode == 2 && leading_ok(
+            row_items
+        ) != want_scored))
+      $fatal(
+          1,
+          "the bus answered %0d tokens and %0d rows",
+          leading_ok(
+              token_items
+          ),
+          leading_ok(
+              row_items
+          )
+      );
     if (d.mode != 2) expect_tokens(d, want_generated);
     expect_rand_reads(d, (d.mode == 1) ? want_generated : 0);
     if (!job_checked) $fatal(1, "section addresses not checked");
@@ -1242,6 +1390,16 @@ module tb_cmd;
       );
   endtask
 
+  // ABORT as sn_csr raises it, which also clears ENABLE
+  task automatic abort_job(output longint when);
+    @(negedge clk);
+    ring.abort = 1'b1;
+    when = cycle;
+    @(negedge clk);
+    ring.abort  = 1'b0;
+    ring.enable = 1'b0;
+  endtask
+
   function automatic int_list_t random_heads(input int count, input int vocab);
     int_list_t heads;
     for (int i = 0; i < count; i++) heads.push_back($urandom_range(vocab - 1, 3));
@@ -1255,6 +1413,9 @@ module tb_cmd;
     int slot;
     int tokens[$];
     longint abort_cycle;
+    int waited;
+    int rows_held;
+    int rows_in_flight;
 
     void'($urandom(32'd20260));
     checks = 0;
@@ -1273,6 +1434,10 @@ module tb_cmd;
     wr_err_hi = 0;
     rd_err_code = CODE_AXI_SLVERR;
     wr_err_code = CODE_AXI_DECERR;
+    aw_stall = 1'b0;
+    flush_keeps_queued = 1'b0;
+    b_lat_min = 3;
+    b_lat_max = MAX_LATENCY;
     tick(4);
     rst_n = 1'b1;
     tick(2);
@@ -1466,12 +1631,13 @@ module tb_cmd;
     wld_fault_at = wld_accepted + 40;
     post(d);
     wait_done(done, 200_000);
-    expect_status(slot, done, CODE_BAD_TRIT, 32'h0305_0011, 1'b0, token_writes_ok, 0, 1'b1);
+    expect_status(slot, done, CODE_BAD_TRIT, 32'h0305_0011, 1'b0, leading_ok(token_items), 0, 1'b1);
     expect_ops(1'b0);
-    if (token_writes_ok == 0 || token_writes_ok >= 4 || flushes != 1)
-      $fatal(1, "loader fault: %0d tokens written, %0d flushes", token_writes_ok, flushes);
+    if (leading_ok(token_items) == 0 || leading_ok(token_items) >= 4 || flushes != 1)
+      $fatal(1, "loader fault: %0d tokens written, %0d flushes", leading_ok(token_items), flushes);
+    expect_tokens(d, leading_ok(token_items));
     wld_fault_at = -1;
-    $display("loader fault after %0d tokens", token_writes_ok);
+    $display("loader fault after %0d tokens", leading_ok(token_items));
 
     // Norm unit fault, then a clean job
     d = make_desc(2, 16, 20, 0, 1, 1, 16, 64);
@@ -1570,6 +1736,142 @@ module tb_cmd;
     wr_err_hi = 0;
     $display("status write error");
 
+    // Write error on the second burst of logits row 5. B is slow, so later
+    // rows are issued and answered OKAY before the error arrives, and none of
+    // them may count.
+    d = make_desc(2, 16, 40, 0, 1, 2, 32, 128);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(40, 128);
+    want_job(d, tokens);
+    b_lat_min   = 120;
+    b_lat_max   = 160;
+    wr_err_lo   = d.logits + 4 * 5 * 128 + 256;
+    wr_err_hi   = wr_err_lo + 16;
+    wr_err_code = CODE_AXI_SLVERR;
+    post(d);
+    wait_done(done, 200_000);
+    expect_status(slot, done, CODE_AXI_SLVERR, wr_err_lo, 1'b0, 0, 5, 1'b1);
+    expect_ops(1'b0);
+    if (row_items[5] != ITEM_FAILED || count_items(row_items, ITEM_OK) <= 5)
+      $fatal(1, "row write error: no later row was answered OKAY");
+    $display("write error on logits row 5, %0d later rows answered OKAY", count_items(
+             row_items, ITEM_OK) - 5);
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+    b_lat_min = 3;
+    b_lat_max = MAX_LATENCY;
+
+    // Token write queued behind a stalled AW when an abort comes. The flush
+    // drops it, or issues it once AW moves again, and it counts only then.
+    for (int keep = 0; keep < 2; keep++) begin
+      d = make_desc(0, 16, 6, 4, 1, 1, 16, 64);
+      slot = tail;
+      write_tokens(d, tokens);
+      head_list = random_heads(4, 64);
+      want_job(d, tokens);
+      flush_keeps_queued = 1'(keep);
+      post(d);
+      waited = 0;
+      while (token_items.size() != 1 || token_items[0] != ITEM_OK) begin
+        @(negedge clk);
+        if (++waited > 100_000) $fatal(1, "first token never answered");
+      end
+      aw_stall = 1'b1;
+      while (token_items.size() < 2) begin
+        @(negedge clk);
+        if (++waited > 200_000) $fatal(1, "second token never queued");
+      end
+      tick(20);
+      abort_job(abort_cycle);
+      tick(40);
+      @(negedge clk);
+      aw_stall = 1'b0;
+      wait_done(done, ABORT_LIMIT);
+      expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 1 + keep, 0, 1'b1);
+      if (token_items[1] != (keep ? ITEM_OK : ITEM_DROPPED))
+        $fatal(1, "queued token is %s", token_items[1].name());
+      expect_tokens(d, 1 + keep);
+      expect_ops(1'b0);
+      @(negedge clk);
+      ring.enable = 1'b1;
+      $display("token queued behind a stalled AW at an abort, %0s", keep ? "issued" : "dropped");
+    end
+    flush_keeps_queued = 1'b0;
+
+    // With a long B delay the abort comes while the row and the token of
+    // step 1 wait for their responses, which then arrive OKAY and count
+    d = make_desc(0, 16, 6, 4, 1, 1, 16, 64);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(4, 64);
+    want_job(d, tokens);
+    b_lat_min = 200;
+    b_lat_max = 240;
+    post(d);
+    waited = 0;
+    while (token_items.size() != 2 || queued.size() != 0) begin
+      @(negedge clk);
+      if (++waited > 200_000) $fatal(1, "second token never issued");
+    end
+    if (issued.size() < 2) $fatal(1, "only %0d writes in flight at the abort", issued.size());
+    abort_job(abort_cycle);
+    wait_done(done, ABORT_LIMIT);
+    expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 2, 0, 1'b1);
+    expect_tokens(d, 2);
+    expect_ops(1'b0);
+    @(negedge clk);
+    ring.enable = 1'b1;
+    $display("abort with a token write in flight");
+
+    // Scoring with a long B delay. Several rows wait for B and a stalled AW
+    // holds the next ones at the abort. The rows in flight count, and the
+    // held ones are dropped.
+    d = make_desc(2, 16, 40, 0, 1, 2, 32, 128);
+    slot = tail;
+    write_tokens(d, tokens);
+    head_list = random_heads(40, 128);
+    want_job(d, tokens);
+    b_lat_min = 150;
+    b_lat_max = 200;
+    post(d);
+    waited = 0;
+    while (row_items.size() < 6) begin
+      @(negedge clk);
+      if (++waited > 200_000) $fatal(1, "rows never written");
+    end
+    aw_stall = 1'b1;
+    while (row_items.size() < 8) begin
+      @(negedge clk);
+      if (++waited > 200_000) $fatal(1, "rows never queued");
+    end
+    rows_held = 0;
+    rows_in_flight = 0;
+    foreach (row_items[r]) begin
+      bit held;
+      bit flying;
+      held   = 1'b0;
+      flying = 1'b0;
+      foreach (queued[i]) if (queued[i].kind == KIND_ROW && queued[i].item == r) held = 1'b1;
+      foreach (issued[i]) if (issued[i].kind == KIND_ROW && issued[i].item == r) flying = 1'b1;
+      rows_held += int'(held);
+      rows_in_flight += int'(flying && !held);
+    end
+    if (rows_held < 2 || rows_in_flight < 3)
+      $fatal(1, "%0d rows held and %0d in flight at the abort", rows_held, rows_in_flight);
+    abort_job(abort_cycle);
+    tick(40);
+    @(negedge clk);
+    aw_stall = 1'b0;
+    wait_done(done, ABORT_LIMIT);
+    expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, row_items.size() - rows_held, 1'b1);
+    expect_ops(1'b0);
+    @(negedge clk);
+    ring.enable = 1'b1;
+    b_lat_min   = 3;
+    b_lat_max   = MAX_LATENCY;
+    $display("abort with %0d rows in flight and %0d held", rows_in_flight, rows_held);
+
     // Abort while idle does nothing
     @(negedge clk);
     ring.abort = 1'b1;
@@ -1588,28 +1890,11 @@ module tb_cmd;
       post(d);
       tick(200 + $urandom_range(6000, 0));
       if (completed != completions_read) $fatal(1, "job ended before the abort");
-      @(negedge clk);
-      ring.abort  = 1'b1;
-      abort_cycle = cycle;
-      @(negedge clk);
-      ring.abort  = 1'b0;
-      ring.enable = 1'b0;
+      abort_job(abort_cycle);
       wait_done(done, ABORT_LIMIT);
       if (done.cycle - abort_cycle > ABORT_LIMIT) $fatal(1, "abort took too long");
-      expect_status(slot, done, CODE_ABORTED, 0, 1'b0, -1, -1, 1'b1);
-      if (mem_word(
-              RING_BASE + 64 * slot + 52
-          ) > 32'(token_writes_ok) || mem_word(
-              RING_BASE + 64 * slot + 52
-          ) + 1 < 32'(token_writes_ok))
-        $fatal(
-            1,
-            "aborted job reports %0d tokens, %0d were written",
-            mem_word(
-                RING_BASE + 64 * slot + 52
-            ),
-            token_writes_ok
-        );
+      expect_status(slot, done, CODE_ABORTED, 0, 1'b0, (d.mode != 2) ? leading_ok(token_items) : 0,
+                    (d.mode == 2) ? leading_ok(row_items) : 0, 1'b1);
       expect_ops(1'b0);
       if (!dma_ctl.rd_idle || !dma_ctl.wr_idle) $fatal(1, "bus busy after an abort");
       $display("abort after %0d ops, idle in %0d cycles", seen_main.size(),

@@ -30,6 +30,23 @@ module tb_dma;
     logic [31:0] addr;
   } err_event_t;
 
+  // Open write requests per client, in beats, and the response report that
+  // each burst of a token or row request must produce
+  typedef struct {
+    int unsigned next;
+    int unsigned stop;
+    bit token;
+    bit row;
+    bit flushed;
+  } wr_open_t;
+
+  typedef struct packed {
+    logic token;
+    logic row;
+    logic last;
+    logic ok;
+  } report_t;
+
   typedef enum logic [1:0] {
     WR_IDLE,
     WR_REQ,
@@ -109,8 +126,10 @@ module tb_dma;
   logic [WR_CLIENTS-1:0] wr_data_last;
 
   logic flush_q = 1'b0;
+  logic wr_token_q = 1'b0;
 
   assign ctl.flush = flush_q;
+  assign ctl.wr_token = wr_token_q;
 
   assign rd_cmd.req_valid = rd_req_valid[0];
   assign rd_cmd.req_addr = rd_req_addr[0];
@@ -219,6 +238,12 @@ module tb_dma;
   longint last_r_due = 0;
   longint last_b_due = 0;
   err_event_t err_q[$];
+  wr_open_t wr_open[WR_CLIENTS][$];
+  report_t report_q[$];
+  int token_reports = 0;
+  int row_reports = 0;
+  int row_last_reports = 0;
+  int failed_reports = 0;
 
   // Model knobs
   int lat_min = 1;
@@ -260,6 +285,33 @@ module tb_dma;
     return longint'($urandom_range(lat_max, lat_min));
   endfunction
 
+  // A write response must answer the next burst of its client's oldest open
+  // request. Requests cut short by a flush are skipped.
+  task automatic note_response(input burst_t burst);
+    int c;
+    report_t report;
+    c = (burst.beat - WR_BASE_BEAT) / WR_REGION_BEATS;
+    if (burst.beat < WR_BASE_BEAT || c >= WR_CLIENTS) $fatal(1, "B for beat %0d", burst.beat);
+    while (wr_open[c].size() != 0 && wr_open[c][0].next != burst.beat && wr_open[c][0].flushed)
+      void'(wr_open[c].pop_front());
+    if (wr_open[c].size() == 0 || wr_open[c][0].next != burst.beat)
+      $fatal(
+          1,
+          "B at cycle %0d for beat %0d that no request of client %0d expects",
+          cycle,
+          burst.beat,
+          c
+      );
+    wr_open[c][0].next += burst.len + 1;
+    if (wr_open[c][0].next > wr_open[c][0].stop) $fatal(1, "burst runs past its request");
+    report.token = wr_open[c][0].token;
+    report.row = wr_open[c][0].row;
+    report.last = (wr_open[c][0].next == wr_open[c][0].stop);
+    report.ok = !burst.resp[1];
+    if (report.token || report.row) report_q.push_back(report);
+    if (report.last) void'(wr_open[c].pop_front());
+  endtask
+
   function automatic logic [127:0] merge(input logic [127:0] old, input logic [127:0] value,
                                          input logic [15:0] strb);
     logic [127:0] result;
@@ -281,6 +333,8 @@ module tb_dma;
       ar_q.delete();
       aw_q.delete();
       b_q.delete();
+      report_q.delete();
+      for (int c = 0; c < WR_CLIENTS; c++) wr_open[c].delete();
       r_index = 0;
       w_index = 0;
       last_r_due = 0;
@@ -366,6 +420,7 @@ module tb_dma;
       if (bvalid && bready) begin
         burst = b_q.pop_front();
         if (burst.resp[1]) err_q.push_back('{code: code_for(burst.resp), addr: burst.addr});
+        note_response(burst);
       end
       if (!bvalid || bready) begin
         if (b_q.size() > 0 && b_q[0].due <= cycle && chance(b_valid_pct)) begin
@@ -403,6 +458,23 @@ module tb_dma;
       if (perf.rd_beat) perf_r_beats++;
       if (perf.wr_beat) perf_w_beats++;
 
+      // Response reports, settled before wr_idle
+      if (ctl.resp_token || ctl.resp_row) begin
+        report_t want;
+        if (report_q.size() == 0) $fatal(1, "response report without a response at %0d", cycle);
+        want = report_q.pop_front();
+        if ({ctl.resp_token, ctl.resp_row, ctl.resp_last, ctl.resp_ok} != want) begin
+          $fatal(1, "report %b%b%b%b at cycle %0d, want %b", ctl.resp_token, ctl.resp_row,
+                 ctl.resp_last, ctl.resp_ok, cycle, want);
+        end
+        token_reports += int'(want.token);
+        row_reports += int'(want.row);
+        row_last_reports += int'(want.row && want.last);
+        failed_reports += int'(!want.ok);
+        checks++;
+      end
+      if (ctl.wr_idle && report_q.size() != 0) $fatal(1, "wr_idle with a report due at %0d", cycle);
+
       if (flush_q) begin
         after_flush <= 1'b1;
         ar_held <= arvalid && !arready;
@@ -426,6 +498,8 @@ module tb_dma;
   int rd_short_pct = 30;
   int rd_fixed_words = 0;
   int wr_fixed_beats = 0;
+  int wr_token_pct = 30;
+  int wr_page_pct = 30;
 
   // Client state, owned by the driver block
   expect_t rd_expect[RD_CLIENTS][$];
@@ -492,6 +566,7 @@ module tb_dma;
     logic [15:0] strb;
     expect_t e;
     bit took;
+    bit token;
 
     // Read data
     for (int c = 0; c < RD_CLIENTS; c++) begin
@@ -524,6 +599,9 @@ module tb_dma;
       rd_req_valid  <= '0;
       wr_req_valid  <= '0;
       wr_data_valid <= '0;
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        foreach (wr_open[c][i]) wr_open[c][i].flushed = 1'b1;
+      end
     end else begin
       if (start_q) begin
         for (int c = 0; c < RD_CLIENTS; c++) rd_left[c] = start_reads[c];
@@ -559,9 +637,12 @@ module tb_dma;
         case (wr_state[c])
           WR_IDLE: begin
             if (wr_left[c] > 0 && chance(50)) begin
+              token = (c == 0) && chance(wr_token_pct);
               beats = (wr_fixed_beats != 0) ?
                   wr_fixed_beats : (chance(30) ? $urandom_range(4, 1) : $urandom_range(300, 1));
-              if (chance(30)) begin
+              if (token) beats = 1;
+              if (c == 0) wr_token_q <= token;
+              if (chance(wr_page_pct)) begin
                 addr = (base + 256 * $urandom_range(14, 1) - $urandom_range(20, 1)) * 16;
               end else begin
                 addr = (base + $urandom_range(WR_REGION_BEATS - beats, 0)) * 16;
@@ -581,6 +662,9 @@ module tb_dma;
               wr_req_valid[c] <= 1'b0;
               wr_beats_left[c] = wr_req_beats[c];
               wr_beat_addr[c]  = wr_req_addr[c] >> 4;
+              wr_open[c].push_back('{next: wr_beat_addr[c],
+                                   stop: wr_beat_addr[c] + wr_beats_left[c],
+                                   token: (c == 0) && wr_token_q, row: (c == 1), flushed: 1'b0});
               if (wr_first_take < 0) wr_first_take = cycle;
               wr_state[c] = WR_DATA;
             end
@@ -619,7 +703,8 @@ module tb_dma;
   function automatic bit all_quiet();
     bit quiet;
     quiet = ctl.rd_idle && ctl.wr_idle && !rvalid && !bvalid && ar_q.size() == 0 &&
-        aw_q.size() == 0 && b_q.size() == 0 && rd_req_valid == '0 && wr_req_valid == '0;
+        aw_q.size() == 0 && b_q.size() == 0 && rd_req_valid == '0 && wr_req_valid == '0 &&
+        report_q.size() == 0;
     for (int c = 0; c < RD_CLIENTS; c++) begin
       if (rd_left[c] != 0 || rd_expect[c].size() != 0) quiet = 0;
     end
@@ -690,6 +775,40 @@ module tb_dma;
     $display("%s: done at cycle %0d", name, cycle);
   endtask
 
+  task automatic start_write_clients(input int cmd, input int head, input int spm);
+    for (int c = 0; c < RD_CLIENTS; c++) start_reads[c] = 0;
+    start_writes[0] = cmd;
+    start_writes[1] = head;
+    start_writes[2] = spm;
+    @(posedge clk);
+    start_q <= 1'b1;
+    @(posedge clk);
+    start_q <= 1'b0;
+  endtask
+
+  task automatic wait_written(input int c);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > PHASE_LIMIT) $fatal(1, "client %0d never finished its writes", c);
+    end while (wr_left[c] != 0 || wr_state[c] != WR_IDLE);
+  endtask
+
+  task automatic pulse_flush();
+    @(posedge clk);
+    flush_q <= 1'b1;
+    @(posedge clk);
+    flush_q <= 1'b0;
+  endtask
+
+  task automatic clear_reports();
+    token_reports = 0;
+    row_reports = 0;
+    row_last_reports = 0;
+    failed_reports = 0;
+  endtask
+
   task automatic interrupt_phase(input string name, input bit use_reset, input int delay);
     start(30, 20);
     repeat (delay) @(posedge clk);
@@ -753,6 +872,107 @@ module tb_dma;
     slv_hi = 0;
     dec_lo = 0;
     dec_hi = 0;
+
+    // Logits rows and token writes with slow B, half of the row region
+    // answering SLVERR
+    set_bus(200, 240, 100, 100);
+    slv_lo = WR_BASE_BEAT + WR_REGION_BEATS;
+    slv_hi = slv_lo + WR_REGION_BEATS / 2;
+    wr_fixed_beats = 40;
+    wr_token_pct = 60;
+    clear_reports();
+    run_phase("row errors with slow B", 0, 12);
+    if (row_last_reports != 12 || failed_reports == 0 || token_reports == 0)
+      $fatal(
+          1,
+          "row errors: %0d rows, %0d tokens, %0d failed",
+          row_last_reports,
+          token_reports,
+          failed_reports
+      );
+    slv_lo = 0;
+    slv_hi = 0;
+    wr_fixed_beats = 0;
+    wr_token_pct = 30;
+
+    // Token write queued behind a row whose first burst waits on a stalled AW.
+    // The flush drops the token and the rest of the row, and only the
+    // presented burst is reported.
+    begin
+      int unsigned token_beat;
+      logic [127:0] token_old;
+      set_bus(1, 20, 100, 100);
+      aw_ready_pct = 0;
+      wr_fixed_beats = 20;
+      wr_page_pct = 0;
+      wr_token_pct = 100;
+      clear_reports();
+      start_write_clients(0, 1, 0);
+      wait_written(1);
+      start_write_clients(1, 0, 0);
+      wait_written(0);
+      repeat (10) @(posedge clk);
+      if (!awvalid || wr_open[0].size() != 1) $fatal(1, "stalled AW: nothing presented");
+      token_beat = wr_open[0][0].next;
+      token_old  = mem[token_beat];
+      pulse_flush();
+      repeat (30) @(posedge clk);
+      aw_ready_pct = 100;
+      wait_quiet("token queued at a flush");
+      if (token_reports != 0 || row_reports != 1 || row_last_reports != 0)
+        $fatal(1, "queued token: %0d token and %0d row reports", token_reports, row_reports);
+      if (mem[token_beat] !== token_old) $fatal(1, "a dropped token write reached memory");
+      resync_shadow();
+      checks++;
+
+      // A token whose address is already presented goes out and is answered
+      aw_ready_pct = 0;
+      clear_reports();
+      start_write_clients(1, 0, 0);
+      wait_written(0);
+      repeat (10) @(posedge clk);
+      if (!awvalid || awlen != 0) $fatal(1, "stalled AW: token not presented");
+      pulse_flush();
+      repeat (30) @(posedge clk);
+      aw_ready_pct = 100;
+      wait_quiet("token presented at a flush");
+      if (token_reports != 1 || failed_reports != 0)
+        $fatal(1, "presented token: %0d reports", token_reports);
+      check_memory("token presented at a flush");
+      wr_fixed_beats = 0;
+      wr_page_pct = 30;
+      wr_token_pct = 30;
+      $display("token writes at a flush behind a stalled AW: done at cycle %0d", cycle);
+    end
+
+    // Flush with many bursts waiting for a slow B, some of them answered
+    // SLVERR. Every one is answered and reported before wr_idle.
+    set_bus(300, 300, 100, 100);
+    slv_lo = WR_BASE_BEAT + WR_REGION_BEATS;
+    slv_hi = slv_lo + WR_REGION_BEATS / 2;
+    wr_fixed_beats = 20;
+    wr_token_pct = 50;
+    clear_reports();
+    start_write_clients(8, 8, 0);
+    begin
+      int waited;
+      waited = 0;
+      while (aw_q.size() + b_q.size() < 8) begin
+        @(negedge clk);
+        if (++waited > PHASE_LIMIT) $fatal(1, "bursts never in flight");
+      end
+    end
+    pulse_flush();
+    wait_quiet("flush with slow B");
+    if (token_reports + row_reports < 8)
+      $fatal(1, "slow B: only %0d reports", token_reports + row_reports);
+    resync_shadow();
+    slv_lo = 0;
+    slv_hi = 0;
+    wr_fixed_beats = 0;
+    wr_token_pct = 30;
+    $display("flush with slow B: %0d reports, %0d failed, done at cycle %0d",
+             token_reports + row_reports, failed_reports, cycle);
 
     // Flush in mid-traffic, each followed by a clean transfer
     set_bus(1, 150, 70, 70);
