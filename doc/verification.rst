@@ -55,6 +55,19 @@ deltas past 1024, and makes every argmax a tie.
        token, every status block and the guard line after each buffer
    * - ``meta.txt``
      - Shape, mode and bounds for the testbench log
+   * - ``results.txt``
+     - One line per job with its buffers and the lowest and highest
+       ``GENERATED`` and ``SCORED`` the model allows
+   * - ``clean.hex``
+     - Token and logit buffers as the fault-free run leaves them
+
+Cases that need a host program written by hand are kept in
+``dv/tests/cases``. Where such a case also needs a model image, its folder
+holds the program and a ``model.txt`` with the ``gen_case.py`` arguments, and
+the runner builds the image and expected memory at test time. Rows of an
+optional ``expect_patch.hex`` then replace the expected rows at the same
+address, for memory that the hand-written program changes (for example a
+status write that the memory model fails).
 
 Top-level testbench
 -------------------
@@ -69,6 +82,12 @@ crossing, stable payloads, nothing valid during reset). APB4 tasks run
 every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
 model in mid-traffic and runs the whole program again, with an APB access in
 the first cycle after reset.
+
+The scoreboard also counts, from the write responses, the tokens and rows of
+each job that were answered OKAY from the first, and checks the count against
+the status block, the model's range and the fault-free run. A status block
+issued while a data write of its job is still unanswered is an error, and so
+is any write of a job after its status block.
 
 ``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
 generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test

@@ -71,8 +71,10 @@ def main():
     parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
     parser.add_argument("--axi-error", choices=("slverr", "decerr"),
                         help="bus error that ends job 0")
-    parser.add_argument("--axi-error-on", choices=("weight", "write"), default="weight",
-                        help="first trit page of the image, or the logits row of step 1")
+    parser.add_argument("--axi-error-on", choices=("weight", "write", "token"), default="weight",
+                        help="first trit page of the image, a logits row write or a token write")
+    parser.add_argument("--axi-error-at", type=int, default=1,
+                        help="logits row (scoring), or generation step, of a write error")
     parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")
     parser.add_argument("--abort-wait", type=int, default=ABORT_BOUND,
                         help="cycles allowed from ABORT to the interrupt")
@@ -96,7 +98,8 @@ def main():
         ring_size=args.ring_size, doorbell=args.doorbell, skew=args.skew,
         unused_bits=args.unused_bits, reg_checks=args.reg_checks,
         trace_steps=tuple(args.trace), axi_error=args.axi_error,
-        axi_error_on=args.axi_error_on, abort_after=args.abort_after,
+        axi_error_on=args.axi_error_on, axi_error_at=args.axi_error_at,
+        abort_after=args.abort_after,
         abort_wait=args.abort_wait, image_at_edge=args.image_at_edge)
 
     out = args.out or os.path.join("build", "cases", args.name)

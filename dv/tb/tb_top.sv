@@ -234,6 +234,7 @@ module tb_top
   bit abort_program = 1'b0;
   bit reset_done = 1'b0;
   bit read_counters = 1'b0;
+  bit log_writes = 1'b0;
   longint unsigned reset_at = 0;
   longint unsigned reset_at_write = 0;
   longint unsigned max_cycles = 50_000_000;
@@ -434,6 +435,14 @@ module tb_top
           return;
         end
         if (command == "W") begin
+          if (log_writes)
+            $display(
+                "[tb] cycle %0d (doorbell +%0d): APB write %03h %08h",
+                cycle,
+                cycle - doorbell_cycle,
+                address[11:0],
+                data
+            );
           if (address[11:0] == REG_RING_TAIL) doorbell_cycle = cycle;
           if (address[11:0] == REG_RING_BASE) ring_base = {data[31:6], 6'h0};
           if (address[11:0] == REG_RING_SIZE) ring_size = data[15:0];
@@ -665,6 +674,360 @@ module tb_top
     return mismatches;
   endfunction
 
+  // status counts against the bus
+
+  // A JOB line of results.txt gives a job's buffers and the range its
+  // GENERATED and SCORED may take. clean.hex holds those buffers as the
+  // fault-free run leaves them.
+  typedef struct {
+    int slot;
+    int mode;
+    logic [31:0] tokens;
+    int prompt;
+    int count;
+    logic [31:0] logits;
+    int row_bytes;
+    int rows;
+    logic [31:0] kv;
+    longint kv_bytes;
+    int generated_low;
+    int generated_high;
+    int scored_low;
+    int scored_high;
+  } job_t;
+
+  typedef struct {
+    logic [31:0] address;
+    int unsigned beats;
+    bit status;
+  } write_burst_t;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  job_t jobs[$];
+  bit job_closed[int];
+  logic [127:0] clean_lines[bit [27:0]];
+  logic [127:0] start_lines[bit [27:0]];
+
+  // bursts by stage, and the strobes of every answered beat
+  write_burst_t writes_open[$];
+  write_burst_t writes_waiting[$];
+  logic [31:0] beat_lines[$];
+  logic [15:0] beat_strobes[$];
+  int unsigned write_beat = 0;
+  longint unsigned data_writes_open = 0;
+  logic [15:0] answered_okay[bit [27:0]];
+  logic [15:0] answered_error[bit [27:0]];
+  int unsigned order_reports = 0;
+
+  function automatic void load_results(string path);
+    int fd;
+    int count;
+    string text;
+    string words[$];
+    job_t job;
+    logic [31:0] address;
+    logic [127:0] value;
+
+    fd = $fopen({path, "/results.txt"}, "r");
+    if (fd == 0) begin
+      $display("[tb] no results.txt in the case, status counts are not checked");
+      return;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      split_words(text, words);
+      if (words.size() == 0 || words[0][0] == "#") continue;
+      if (words[0] != "JOB" || words.size() != 15) begin
+        fail($sformatf("results.txt: cannot parse '%s'", text));
+        continue;
+      end
+      job.slot = int'(decimal_value(words[1]));
+      job.mode = int'(decimal_value(words[2]));
+      job.tokens = 32'(hex_value(words[3]));
+      job.prompt = int'(decimal_value(words[4]));
+      job.count = int'(decimal_value(words[5]));
+      job.logits = 32'(hex_value(words[6]));
+      job.row_bytes = int'(decimal_value(words[7]));
+      job.rows = int'(decimal_value(words[8]));
+      job.kv = 32'(hex_value(words[9]));
+      job.kv_bytes = longint'(decimal_value(words[10]));
+      job.generated_low = int'(decimal_value(words[11]));
+      job.generated_high = int'(decimal_value(words[12]));
+      job.scored_low = int'(decimal_value(words[13]));
+      job.scored_high = int'(decimal_value(words[14]));
+      jobs.push_back(job);
+    end
+    $fclose(fd);
+
+    fd = $fopen({path, "/clean.hex"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/clean.hex", path));
+      return;
+    end
+    count = 0;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      if ($sscanf(text, "%h %h", address, value) != 2) continue;
+      clean_lines[address[31:4]] = swap_bytes(value);
+      start_lines[address[31:4]] = memory.peek(address);
+      count++;
+    end
+    $fclose(fd);
+    $display("[tb] %0d jobs and %0d fault-free lines for the status count check", jobs.size(),
+             count);
+  endfunction
+
+  function automatic bit in_span(logic [31:0] first, longint bytes, logic [31:0] start,
+                                 longint length);
+    return length > 0 && longint'(first) < longint'(start) + length &&
+        longint'(start) < longint'(first) + bytes;
+  endfunction
+
+  function automatic int status_slot(logic [31:0] address);
+    longint offset = longint'(address) - longint'(ring_base);
+    if (offset < 0 || offset >= 64 * longint'(ring_size) || offset % 64 != 48) return -1;
+    return int'(offset / 64);
+  endfunction
+
+  function automatic int job_of_slot(int slot);
+    foreach (jobs[i]) if (jobs[i].slot == slot) return i;
+    return -1;
+  endfunction
+
+  // A burst that touches a job whose status block has been issued.
+  function automatic void check_closed(logic [31:0] address, int unsigned beats);
+    longint bytes = 16 * longint'(beats);
+    foreach (jobs[i]) begin
+      job_t  job = jobs[i];
+      string what = "";
+      if (!job_closed.exists(job.slot)) continue;
+      if (in_span(address, bytes, job.tokens, 2 * longint'(job.prompt + job.count)))
+        what = "tokens";
+      else if (in_span(address, bytes, job.logits, longint'(job.row_bytes) * job.rows))
+        what = "logits";
+      else if (in_span(address, bytes, job.kv, job.kv_bytes)) what = "K/V records";
+      else if (in_span(address, bytes, ring_base + 64 * job.slot + 48, 16)) what = "status block";
+      if (what != "")
+        fail($sformatf(
+             "write burst at %08h to the %s of slot %0d after its status block",
+             address,
+             what,
+             job.slot
+             ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int slot;
+    write_burst_t burst;
+    longint unsigned pending;
+    logic [31:0] line;
+    logic [15:0] strobe;
+
+    if (!rst_n) begin
+      writes_open.delete();
+      writes_waiting.delete();
+      beat_lines.delete();
+      beat_strobes.delete();
+      write_beat = 0;
+      data_writes_open = 0;
+      answered_okay.delete();
+      answered_error.delete();
+      job_closed.delete();
+    end else begin
+
+      // the status block waits for every data write response
+      slot = awvalid ? status_slot(awaddr) : -1;
+      if (slot >= 0) begin
+        pending = data_writes_open;
+        if (bvalid && bready && writes_waiting.size() != 0 && !writes_waiting[0].status) pending--;
+        if (pending != 0 && order_reports < 4) begin
+          order_reports++;
+          fail($sformatf(
+               "status block of slot %0d issued with %0d write bursts unanswered", slot, pending));
+        end
+      end
+
+      if (awvalid && awready) begin
+        if (log_writes)
+          $display(
+              "[tb] cycle %0d (doorbell +%0d): write burst %08h, %0d beats",
+              cycle,
+              cycle - doorbell_cycle,
+              awaddr,
+              int'(awlen) + 1
+          );
+        check_closed(awaddr, int'(awlen) + 1);
+        if (slot >= 0 && job_of_slot(slot) >= 0) job_closed[slot] = 1'b1;
+        writes_open.push_back('{address: awaddr, beats: int'(awlen) + 1, status: slot >= 0});
+        if (slot < 0) data_writes_open++;
+      end
+
+      if (wvalid && wready && writes_open.size() != 0) begin
+        beat_lines.push_back(writes_open[0].address + 32'(16 * write_beat));
+        beat_strobes.push_back(wstrb);
+        write_beat++;
+        if (write_beat == writes_open[0].beats) begin
+          writes_waiting.push_back(writes_open[0]);
+          void'(writes_open.pop_front());
+          write_beat = 0;
+        end
+      end
+
+      if (bvalid && bready && writes_waiting.size() != 0) begin
+        burst = writes_waiting.pop_front();
+        if (!burst.status) data_writes_open--;
+        if (log_writes)
+          $display(
+              "[tb] cycle %0d (doorbell +%0d): write response %0d for %08h",
+              cycle,
+              cycle - doorbell_cycle,
+              bresp,
+              burst.address
+          );
+        repeat (burst.beats) begin
+          line   = beat_lines.pop_front();
+          strobe = beat_strobes.pop_front();
+          if (bresp == RESP_OKAY)
+            answered_okay[line[31:4]] = (answered_okay.exists(
+              line[31:4]
+            ) ? answered_okay[line[31:4]] : 16'h0) | strobe;
+          else
+            answered_error[line[31:4]] = (answered_error.exists(
+              line[31:4]
+            ) ? answered_error[line[31:4]] : 16'h0) | strobe;
+        end
+      end
+    end
+  end
+
+  // Bytes first..first+length-1, all of them written by bursts answered
+  // OKAY and none by a burst answered with an error.
+  function automatic bit answered(logic [31:0] first, int length);
+    for (int i = 0; i < length; i++) begin
+      logic [31:0] address = first + 32'(i);
+      logic [27:0] index = address[31:4];
+      if (!answered_okay.exists(index) || !answered_okay[index][address[3:0]]) return 1'b0;
+      if (answered_error.exists(index) && answered_error[index][address[3:0]]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [127:0] clean_line(logic [31:0] address);
+    return clean_lines.exists(address[31:4]) ? clean_lines[address[31:4]] : '0;
+  endfunction
+
+  function automatic logic [127:0] start_line(logic [31:0] address);
+    return start_lines.exists(address[31:4]) ? start_lines[address[31:4]] : '0;
+  endfunction
+
+  function automatic logic [15:0] token_of(logic [127:0] line, logic [31:0] address);
+    return line[8*address[3:0]+:16];
+  endfunction
+
+  // GENERATED and SCORED of every job against the bus, the fault-free run
+  // and the model's range, then the written values against the fault-free run.
+  function automatic void check_status_counts();
+    foreach (jobs[i]) begin
+      job_t job = jobs[i];
+      logic [127:0] status = memory.peek(ring_base + 64 * job.slot + 48);
+      int generated = int'(status[63:32]);
+      int scored = int'(status[95:64]);
+      int bus_generated = 0;
+      int bus_scored = 0;
+      string where = $sformatf("slot %0d", job.slot);
+
+      if (!clean_lines.exists(job.tokens[31:4])) begin
+        fail($sformatf("%s: clean.hex does not cover the token buffer", where));
+        continue;
+      end
+      // scoring counts rows, every other mode tokens
+      while (job.mode != 2 && bus_generated < job.count && answered(
+          job.tokens + 32'(2 * (job.prompt + bus_generated)), 2
+      ))
+      bus_generated++;
+      while (job.mode == 2 && bus_scored < job.rows && answered(
+          job.logits + 32'(job.row_bytes * bus_scored), job.row_bytes
+      ))
+      bus_scored++;
+      $display(
+          "[tb] %s: code %0d GENERATED %0d SCORED %0d, answered OKAY from the first: %0d tokens, %0d rows",
+          where, status[31:0], generated, scored, bus_generated, bus_scored);
+
+      if (generated != bus_generated)
+        fail($sformatf(
+             "%s: GENERATED %0d, but tokens answered OKAY from the first are %0d",
+             where,
+             generated,
+             bus_generated
+             ));
+      if (scored != bus_scored)
+        fail($sformatf(
+             "%s: SCORED %0d, but rows answered OKAY from the first are %0d",
+             where,
+             scored,
+             bus_scored
+             ));
+      if (generated < job.generated_low || generated > job.generated_high)
+        fail($sformatf(
+             "%s: GENERATED %0d outside %0d..%0d of the model",
+             where,
+             generated,
+             job.generated_low,
+             job.generated_high
+             ));
+      if (scored < job.scored_low || scored > job.scored_high)
+        fail($sformatf(
+             "%s: SCORED %0d outside %0d..%0d of the model",
+             where,
+             scored,
+             job.scored_low,
+             job.scored_high
+             ));
+
+      // counted tokens as in the fault-free run, the others untouched or the same
+      for (int k = 0; k < job.count; k++) begin
+        logic [31:0] address = job.tokens + 32'(2 * (job.prompt + k));
+        logic [15:0] actual = token_of(memory.peek(address), address);
+        logic [15:0] clean = token_of(clean_line(address), address);
+        logic [15:0] start = token_of(start_line(address), address);
+        if (actual === clean || (k >= generated && actual === start)) continue;
+        fail($sformatf(
+             "%s token %0d at %08h: %04h, the fault-free run writes %04h%s",
+             where,
+             job.prompt + k,
+             address,
+             actual,
+             clean,
+             k < generated ? "" : $sformatf(
+                 " and the buffer held %04h", start
+             )
+             ));
+      end
+
+      // counted rows as in the fault-free run, the others untouched or the same
+      for (int row = 0; row < job.rows; row++) begin
+        for (int offset = 0; offset < job.row_bytes; offset += 16) begin
+          logic [ 31:0] address = job.logits + 32'(job.row_bytes * row + offset);
+          logic [127:0] actual = memory.peek(address);
+          logic [127:0] clean = clean_line(address);
+          if (actual === clean || (row >= scored && actual === start_line(address))) continue;
+          fail($sformatf(
+               "%s logit row %0d line %08h differs from the fault-free run%s",
+               where,
+               row,
+               address,
+               row < scored ? string'("") : string'(" and from the buffer's fill")
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
   // end of test
 
   task automatic read_counter_registers();
@@ -696,6 +1059,7 @@ module tb_top
     finishing = 1'b1;
     if (reason != "") fail(reason);
     mismatches = compare_memory(compared);
+    check_status_counts();
     $display("METRIC cycles=%0d", cycle);
     $display("METRIC bytes_read=%0d", memory.bytes_read);
     $display("METRIC bytes_written=%0d", memory.bytes_written);
@@ -741,6 +1105,7 @@ module tb_top
     void'($value$plusargs("max_rd_bytes=%d", max_rd_bytes));
     void'($value$plusargs("max_wr_bytes=%d", max_wr_bytes));
     if ($test$plusargs("counters")) read_counters = 1'b1;
+    if ($test$plusargs("log_writes")) log_writes = 1'b1;
     $display("[tb] case %s, build C=%0d H=%0d F=%0d P_ROPE=%0d", case_dir, C_CAP, H_CAP, F_CAP,
              P_ROPE_CAP);
 
@@ -749,6 +1114,7 @@ module tb_top
     else $display("[tb] %0d memory lines loaded", count);
     load_program({case_dir, "/apb.txt"});
     load_meta({case_dir, "/meta.txt"});
+    load_results(case_dir);
     if ($value$plusargs("err_file=%s", err_file)) begin
       if (memory.load_faults(err_file) < 0) fail($sformatf("cannot open %s", err_file));
     end else begin

@@ -2,7 +2,7 @@
 
 import math
 import os
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -85,7 +85,8 @@ class CaseSpec:
     reg_checks: bool = False
     trace_steps: tuple = ()
     axi_error: str = None           # slverr or decerr on job 0
-    axi_error_on: str = "weight"    # weight read or logits write of step 1
+    axi_error_on: str = "weight"    # weight read, logits row write or token write
+    axi_error_at: int = 1           # logits row, or step of the token, for a write error
     abort_after: int = None         # cycles from the doorbell to ABORT of job 0
     abort_wait: int = ABORT_BOUND
     image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
@@ -162,6 +163,8 @@ class PlacedJob:
     work: list = None       # invocations that bound the job's run time
     loose: list = field(default_factory=list)      # (address, bytes) left unchecked
     status_mask: tuple = (WORD_MASK,) * 4         # per status word
+    clean: object = None    # result of the same job without an injected fault
+    bounds: tuple = None    # (lowest, highest) GENERATED, then the same for SCORED
 
 
 def _prompt(spec, shape, seed, index):
@@ -278,6 +281,47 @@ def _apply(job, final):
     final.write(RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
 
 
+def _write_results(out_dir, placed, clean, capacity):
+    """results.txt and clean.hex, for the testbench's own check of the status counts.
+
+    clean.hex holds the token and logits buffers as the fault-free run leaves
+    them. Every job has a JOB line with its buffers and the range that its
+    GENERATED and SCORED must fall in.
+    """
+    lines = ["# slot mode tokens prompt count logits row_bytes rows kv kv_bytes "
+             "generated_low generated_high scored_low scored_high"]
+    spans = []
+    for job in placed:
+        d = job.descriptor
+        base = job.buffers
+        prompt = job.sizes["prompt"]
+        count = job.sizes["tokens"] // 2 - prompt
+        row_bytes = 4 * d.V
+        rows = job.sizes["logits"] // row_bytes if row_bytes else 0
+
+        # a rejected descriptor may give a V that does not fit its buffer, so
+        # the whole buffer counts as one row
+        if descriptor_faults(Descriptor.unpack(d.pack()), capacity):
+            row_bytes = align(job.sizes["logits"], LINE)
+            rows = 1 if row_bytes else 0
+        status = job.result.status
+        bounds = job.bounds or ((status.generated, status.generated),
+                                (status.scored, status.scored))
+        (generated_low, generated_high), (scored_low, scored_high) = bounds
+        lines.append(f"JOB {job.slot} {d.mode & 0xFF} {base['tokens']:08X} {prompt} {count} "
+                     f"{base['logits']:08X} {row_bytes} {rows} {base['kv']:08X} "
+                     f"{job.sizes['kv']} {generated_low} {generated_high} "
+                     f"{scored_low} {scored_high}")
+        spans += _line_span(base["tokens"], base["tokens"] + 2 * (prompt + count))
+        spans += _line_span(base["logits"], base["logits"] + row_bytes * rows)
+
+    with open(os.path.join(out_dir, "results.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(out_dir, "clean.hex"), "w") as handle:
+        for address in sorted(set(spans)):
+            handle.write(f"{address:08X} {clean.read(address, LINE).hex().upper()}\n")
+
+
 def _line_span(start, end):
     """Line addresses that cover bytes start..end-1."""
     return list(range(start - start % LINE, align(end, LINE), LINE))
@@ -369,56 +413,138 @@ def _inject_axi_error(case, placed, image_base, model_shape):
 
     A weight read error hits the first burst touching a page boundary of the
     trit section. Bursts never cross 4 KiB, so that burst starts exactly there.
-    A write error hits the first burst of the logits row of step 1.
+    A write error hits the first burst of a logits row, or the write of the
+    token of a generation step.
     """
     code = AXI_CODES[case.axi_error]
-    name = case.axi_error.upper()
     job = placed[0]
-    normal = job.result
-    if normal.status.code != OK:
+    if job.result.status.code != OK:
         raise ValueError("the job that takes the bus error must otherwise end OK")
-    d = job.descriptor
 
     if case.axi_error_on == "weight":
         address = _first_trit_page(image_base, model_shape)
-        job.work = normal.steps[:1]
+        job.work = job.result.steps[:1]
         job.result = JobResult(status=Status(code, detail=address))
-        return [f"{name} {address:08X} {address + LINE - 1:08X} R 1"]
+        direction = "R"
+    elif case.axi_error_on == "token":
+        address = _token_write_error(job, code, case.axi_error_at)
+        direction = "W"
+    elif job.descriptor.mode == SCORING:
+        address = _score_row_error(job, code, case.axi_error_at)
+        direction = "W"
+    else:
+        address = _step_row_error(job, code, case.axi_error_at)
+        direction = "W"
+    return [f"{case.axi_error.upper()} {address:08X} {address + LINE - 1:08X} {direction} 1"]
 
-    if len(normal.steps) < 2:
-        raise ValueError("a write error needs two steps in job 0, try another seed or N")
+
+def _rows_are_bursts(d):
+    """Rows of whole 16-beat bursts in a buffer on a 256-byte boundary.
+
+    Every plausible burst split then starts a burst at each row, so the
+    burst that takes the error starts at the row and holds nothing else.
+    """
+    return (4 * d.V) % (16 * LINE) == 0 and d.logits % (16 * LINE) == 0
+
+
+def _step_row_error(job, code, step):
+    """Logits row of generation step `step` fails. Its token may still be written."""
+    normal = job.result
+    d = job.descriptor
+    if not 1 <= step < len(normal.steps):
+        raise ValueError(f"a row write error needs step {step} in job 0, "
+                         f"which has {len(normal.steps)}")
     row_bytes = 4 * d.V
-    address = d.logits + row_bytes
+    address = d.logits + row_bytes * step
     first_token = d.P
-    job.work = normal.steps[:2]
+    job.work = normal.steps[:step + 1]
     job.result = JobResult(
-        status=Status(code, generated=1, detail=address),
-        logits={0: normal.logits[0]},
-        tokens={first_token: normal.tokens[first_token]},
-        steps=normal.steps[:1])
+        status=Status(code, generated=step, detail=address),
+        logits={row: normal.logits[row] for row in range(step)},
+        tokens={index: normal.tokens[index] for index in range(first_token, first_token + step)},
+        steps=normal.steps[:step])
 
-    # Row 1 is cut short and its token may or may not be written before the
-    # error response arrives, so both stay unchecked and GENERATED may be 1 or 2.
-    job.loose += [(address, row_bytes), (d.tokens + 2 * (first_token + 1), 2)]
-    generated_mask = WORD_MASK & ~0x3
+    # The failing row is cut short and the token of its step may or may not
+    # be written before the error response arrives, so GENERATED is step or
+    # step + 1. Later steps need a whole invocation and are never reached.
+    job.loose += [(address, row_bytes), (d.tokens + 2 * (first_token + step), 2)]
+    job.bounds = ((step, step + 1), (0, 0))
+    detail_mask = WORD_MASK if _rows_are_bursts(d) else 0
+    job.status_mask = (WORD_MASK, 0, WORD_MASK, detail_mask)
+    return address
 
-    # When rows are whole 16-beat bursts and the buffer starts on a 256-byte
-    # boundary, every plausible burst split starts a burst at the row. Otherwise
-    # the burst touching the row may start below it and DETAIL is not checked.
-    exact = row_bytes % (16 * LINE) == 0 and d.logits % (16 * LINE) == 0
-    job.status_mask = (WORD_MASK, generated_mask, WORD_MASK, WORD_MASK if exact else 0)
-    return [f"{name} {address:08X} {address + LINE - 1:08X} W 1"]
+
+def _score_row_error(job, code, row):
+    """Row `row` of a scoring job fails. SCORED counts the rows before it."""
+    normal = job.result
+    d = job.descriptor
+    if not 1 <= row < len(normal.logits):
+        raise ValueError(f"a row write error needs row {row} in job 0, "
+                         f"which has {len(normal.logits)}")
+    row_bytes = 4 * d.V
+    address = d.logits + row_bytes * row
+    done = [step for step in normal.steps if step.end - step.head_rows <= row]
+    job.work = done
+
+    # A burst that starts below the row also fails the row before it.
+    exact = _rows_are_bursts(d)
+    kept = row if exact else row - 1
+    job.result = JobResult(
+        status=Status(code, scored=row, detail=address),
+        logits={index: normal.logits[index] for index in range(kept)},
+        steps=[step for step in normal.steps if step.end <= kept])
+    first_loose = d.logits + row_bytes * kept
+    job.loose.append((first_loose, d.logits + job.sizes["logits"] - first_loose))
+    job.bounds = ((0, 0), (kept, row))
+    mask = WORD_MASK if exact else 0
+    job.status_mask = (WORD_MASK, WORD_MASK, mask, mask)
+    return address
+
+
+def _token_write_error(job, code, step):
+    """The token write of generation step `step` fails, so GENERATED is step."""
+    normal = job.result
+    d = job.descriptor
+    if d.mode == SCORING:
+        raise ValueError("a scoring job writes no tokens")
+    if not 0 <= step < len(normal.steps):
+        raise ValueError(f"a token write error needs step {step} in job 0, "
+                         f"which has {len(normal.steps)}")
+
+    # The error hits the first write burst touching the line, which must be
+    # the write of this token and not of an earlier one in the same line.
+    index = d.P + step
+    address = d.tokens + 2 * index
+    if step > 0 and address % LINE:
+        raise ValueError(f"token {index} shares its line with token {index - 1}, "
+                         f"choose a step that starts a line")
+    address -= address % LINE
+
+    job.work = normal.steps[:step + 1]
+    job.result = JobResult(
+        status=Status(code, generated=step, detail=address),
+        logits={row: normal.logits[row] for row in range(step)},
+        tokens={position: normal.tokens[position] for position in range(d.P, index)},
+        steps=normal.steps[:step])
+
+    # Row `step` may still be queued behind the failing token. Later steps
+    # need a whole invocation and are never reached.
+    job.loose += [(d.logits + 4 * d.V * step, 4 * d.V), (d.tokens + 2 * index, 2)]
+    job.bounds = ((step, step), (0, 0))
+    return address
 
 
 def _inject_abort(placed):
     """Job 0 is aborted part way. Only its code, its detail and its prompt are known."""
     job = placed[0]
     d = job.descriptor
+    clean = job.result.status
     job.work = []
     job.result = JobResult(status=Status(ABORTED))
     job.loose += [(d.logits, job.sizes["logits"]),
                   (d.tokens + 2 * d.P, job.sizes["tokens"] - 2 * d.P)]
     job.status_mask = (WORD_MASK, 0, 0, WORD_MASK)
+    job.bounds = ((0, clean.generated), (0, clean.scored))
 
 
 def _status_checks(read, job):
@@ -568,6 +694,7 @@ def build_case(case, out_dir):
         memory.write(slot, job.descriptor.pack(case.unused_bits))
         memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
         job.result = _run(job, memory, image, model, case.capacity, case.trace_steps)
+        job.clean = job.result
 
     if case.axi_error:
         errors += _inject_axi_error(case, placed, image_base, shape)
@@ -580,6 +707,9 @@ def build_case(case, out_dir):
     final = memory.copy()
     for job in placed:
         _apply(job, final)
+    clean = memory.copy()
+    for job in placed:
+        _apply(replace(job, result=job.clean), clean)
 
     # byte masks of the expect lines
     care = memory.copy()
@@ -611,6 +741,8 @@ def build_case(case, out_dir):
             handle.write("\n".join(errors) + "\n")
     elif os.path.exists(os.path.join(out_dir, "errors.txt")):
         os.remove(os.path.join(out_dir, "errors.txt"))
+
+    _write_results(out_dir, placed, clean, case.capacity)
 
     cycles = sum(_estimate_cycles(shape, job.work) for job in placed)
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:

@@ -88,6 +88,16 @@ def test_reference_case_files(tmp_path):
     assert "R 01C 00000005 0000FFFF" in program
     assert "R 028 80000002 800001FF" in program
 
+    # without a fault, the counts are exact and clean.hex is the final memory
+    results = [text.split() for text in (tmp_path / "results.txt").read_text().splitlines()
+               if text.startswith("JOB")]
+    assert [[int(word) for word in words[11:]] for words in results] == [
+        [5, 5, 0, 0], [3, 3, 0, 0], [0, 0, 39, 39], [0, 0, 0, 0], [0, 0, 0, 0]]
+    with open(tmp_path / "clean.hex") as handle:
+        for text in handle:
+            address, data = text.split()
+            assert memory.read(int(address, 16), LINE).hex().upper() == data
+
     meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
     assert meta["codes"] == "1,1,1,2,3"
     assert (tmp_path / "trace.txt").stat().st_size > 0

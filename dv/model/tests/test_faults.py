@@ -20,6 +20,23 @@ def read_expect(folder):
     return lines
 
 
+def read_results(folder):
+    jobs = {}
+    for text in (folder / "results.txt").read_text().splitlines():
+        if text.startswith("JOB"):
+            words = text.split()
+            jobs[int(words[1])] = [int(word) for word in words[11:]]
+    return jobs
+
+
+def read_clean(folder):
+    lines = {}
+    for text in (folder / "clean.hex").read_text().splitlines():
+        address, data = text.split()
+        lines[int(address, 16)] = bytes.fromhex(data)
+    return lines
+
+
 def status_line(folder, slot):
     return read_expect(folder)[0x1000 + 64 * slot + 48]
 
@@ -61,9 +78,71 @@ def test_logits_write_error(tmp_path, shape, skew, exact):
     assert list(placed[0].result.logits) == [0]
 
     data, mask = status_line(tmp_path, 0)
-    assert mask[4:8] == bytes.fromhex("FCFFFFFF")
+    assert mask[4:8] == bytes(4)
     assert mask[12:16] == (b"\xff" * 4 if exact else bytes(4))
     assert row not in read_expect(tmp_path)
+    assert read_results(tmp_path)[0][-4:] == [1, 2, 0, 0]
+
+
+def test_later_step_row_error(tmp_path):
+    case = CaseSpec(name="step2", shape=SMALL, jobs=two_jobs(N=4), axi_error="slverr",
+                    axi_error_on="write", axi_error_at=2, image=ImageOptions(seed=4))
+    placed = build_case(case, tmp_path)
+    if len(placed[0].clean.steps) < 3:
+        pytest.skip("the fault-free run ends on EOS before step 2")
+    d = placed[0].descriptor
+    assert sorted(placed[0].result.logits) == [0, 1]
+    assert sorted(placed[0].result.tokens) == [d.P, d.P + 1]
+    assert read_results(tmp_path)[0] == [2, 3, 0, 0]
+
+
+@pytest.mark.parametrize("shape,skew,exact", [(ROWS_OF_BURSTS, 0, True), (SMALL, 0x70, False)])
+def test_score_row_error(tmp_path, shape, skew, exact):
+    jobs = [JobSpec(mode="score", prompt_length=14, prompt_index=index) for index in range(2)]
+    case = CaseSpec(name="score", shape=shape, jobs=jobs, axi_error="slverr",
+                    axi_error_on="write", axi_error_at=5, skew=skew, image=ImageOptions(seed=6))
+    placed = build_case(case, tmp_path)
+    d = placed[0].descriptor
+    row = d.logits + 4 * d.V * 5
+    assert (tmp_path / "errors.txt").read_text() == f"SLVERR {row:08X} {row + 15:08X} W 1\n"
+    assert [job.result.status.code for job in placed] == [AXI_SLVERR, OK]
+    kept = 5 if exact else 4
+    assert sorted(placed[0].result.logits) == list(range(kept))
+    assert read_results(tmp_path) == {0: [0, 0, kept, 5], 1: [0, 0, 13, 13]}
+
+    data, mask = status_line(tmp_path, 0)
+    assert mask == (b"\xff" * 16 if exact else b"\xff" * 8 + bytes(8))
+    if exact:
+        assert data[8:16] == (5).to_bytes(4, "little") + row.to_bytes(4, "little")
+
+    # every row of the fault-free run is in clean.hex, the failing one too
+    clean = read_clean(tmp_path)
+    values = placed[0].clean.logits[5]
+    first = bytes(b for value in values[:4] for b in int(value).to_bytes(4, "little", signed=True))
+    assert clean[row] == first
+    assert row not in read_expect(tmp_path)
+
+
+def test_token_write_error(tmp_path):
+    jobs = [JobSpec(prompt_length=5, N=6, prompt_index=index) for index in range(2)]
+    case = CaseSpec(name="token", shape=SMALL, jobs=jobs, axi_error="decerr",
+                    axi_error_on="token", axi_error_at=3, image=ImageOptions(seed=5))
+    placed = build_case(case, tmp_path)
+    d = placed[0].descriptor
+    if len(placed[0].clean.steps) < 4:
+        pytest.skip("the fault-free run ends on EOS before step 3")
+    token = d.tokens + 2 * (d.P + 3)
+    assert token % 16 == 0
+    assert (tmp_path / "errors.txt").read_text() == f"DECERR {token:08X} {token + 15:08X} W 1\n"
+    status = placed[0].result.status
+    assert (status.code, status.generated, status.detail) == (AXI_DECERR, 3, token)
+    assert read_results(tmp_path)[0] == [3, 3, 0, 0]
+    assert status_line(tmp_path, 0)[1] == b"\xff" * 16
+
+    # a token sharing its line with the one before cannot take the error alone
+    case.axi_error_at = 2
+    with pytest.raises(ValueError, match="shares its line"):
+        build_case(case, tmp_path / "shared")
 
 
 def test_abort(tmp_path):
@@ -73,6 +152,7 @@ def test_abort(tmp_path):
     data, mask = status_line(tmp_path, 0)
     assert data[:4] == bytes([ABORTED, 0, 0, 0])
     assert mask == b"\xff" * 4 + bytes(8) + b"\xff" * 4
+    assert read_results(tmp_path)[0] == [0, len(placed[0].clean.tokens), 0, 0]
 
     program = (tmp_path / "apb.txt").read_text().splitlines()
     abort = program.index("W 008 00000002")
