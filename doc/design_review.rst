@@ -100,8 +100,8 @@ stands in the known-issues list of the README until it does.
      - A full-rate client needs 150 beats of room, and ``sn_head`` has a 4 KiB
        E8 landing buffer.
      - ``make perf``: a cached decode token at the maximum shape takes 1.07
-       times its byte time, measured at a window of 9 tokens. A full window
-       is not measured yet.
+       times its byte time at a window of 9 tokens and 1.09 times at a full
+       window of 256.
    * - 9
      - T = 255. The last block has 63 rows, so the accumulator row parity
        wraps from an even row to row 0 and a read and a write-back meet in one

@@ -200,7 +200,9 @@ Performance
 150-cycle memory and no backpressure, and reads the counters through APB. The
 prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The cached
 decode figure is the difference of two jobs with the same seed and cached
-prefill, one of one step and one of two.
+prefill, one of one step and one of two. It is taken twice, after a prompt of
+8 tokens and after a prompt of 255, where the second step runs on a full
+window of 256 and still reuses the cache.
 
 Mutants
 -------

@@ -100,7 +100,8 @@ make lint test elab
 | --- | --- | --- | --- |
 | Logits and tokens equal to the model | every one | every one in the top-level list | `make test` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
-| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, window of 9 | at most 1.25 | 1.07 (940,913 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
+| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,184,866 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
+| The same at a window of 9 | at most 1.25 | 1.07 (940,913 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
 | Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
@@ -109,16 +110,16 @@ make lint test elab
 | Cover points of the test plan | every one | 17 of 17 | `make coverage` |
 
 The decode figure is the difference between a job of one step and a job of two
-steps with the same cached prefill, so it holds the second step alone. It was
-measured at a window of 9 tokens, not at a full window of 256.
+steps with the same cached prefill, so it holds the second step alone. At the
+full window the step runs about 30,000 cycles further above its byte time than
+at a window of 9. That is close to twelve attentions over 256 positions, which
+do not overlap the weight stream, but the split is inferred from the counters
+and was not measured on its own.
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Cached decode at a full window | The decode target was measured at a window of 9 tokens only. The fill of each layer runs before its K/V phase instead of beside it |
 | Clock | 450 MHz is not measured. `make synth` on the full build was stopped after 69 minutes with abc still mapping about 1.8 million gates as one flat module, and the cut build (`make synth SYN_BUILD=cut`) had not finished when this landed. Hierarchical synthesis is the next attempt. `make pnr` does not exist yet |
 | RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
-| SCORED after a failed logits write | A scoring row is counted when the head finishes it, so a row whose logits write later fails is still counted |
-| Token write at a fault | A fault that arrives while a token write waits in the DMA write buffer can drop that write, while GENERATED may already count the token. Found by reading the fault path, not by a test |
