@@ -83,6 +83,16 @@ every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
 model in mid-traffic and runs the whole program again, with an APB access in
 the first cycle after reset.
 
+Besides writes, reads and waits, ``apb.txt`` can check the level of ``irq``
+(``IRQ 0``, ``IRQ 1``), check that a register is nonzero or differs from a value
+(``RNZ``, ``RNE``), wait for a write burst at an address (``WAIT_AW``), and
+pulse ``rst_n`` with ``RESET <cycles>``. That resets the engine and the memory
+model and goes on with the next line in the first cycle after reset. A
+``RESET`` line can also hold an APB access inside the pulse (``DURING``) or with
+its setup phase just before it (``ACROSS``), which must never see PREADY. The
+plusargs ``+first_access`` and ``+pprot`` choose the access after the
+testbench's own resets and the value driven on ``pprot``.
+
 The scoreboard also counts, from the write responses, the tokens and rows of
 each job that were answered OKAY from the first, and checks the count against
 the status block, the model's range and the fault-free run. A status block

@@ -10,8 +10,6 @@ module tb_apb_chk (
     output int unsigned errors
 );
 
-  int unsigned reset_cycles = 0;
-
   initial errors = 0;
 
   function automatic void flag(string message);
@@ -23,13 +21,10 @@ module tb_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
   else flag("PREADY low in the first access cycle");
 
+  // PREADY is gated by rst_n itself, so it is low from the first reset cycle on.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      if (reset_cycles != 0 && pready) flag("PREADY high during reset");
-      reset_cycles++;
-    end else begin
-      reset_cycles = 0;
-    end
+    if (!rst_n && pready)
+      flag($sformatf("PREADY high during reset, psel=%0b penable=%0b", psel, penable));
   end
 
 endmodule

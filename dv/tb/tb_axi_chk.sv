@@ -140,11 +140,12 @@ module tb_axi_chk (
 
   // burst bookkeeping and reset behaviour
 
-  // The first cycle of reset is skipped because the outputs only take their
-  // reset values at the first clock edge that samples rst_n low.
+  // The valids are skipped in the first cycle of reset because they come from
+  // flops and take their reset values at the first edge that samples rst_n
+  // low. RREADY and BREADY are gated by rst_n itself and are checked there too.
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (reset_cycles != 0 && (arvalid || awvalid || wvalid || rready || bready))
+      if ((reset_cycles != 0 && (arvalid || awvalid || wvalid)) || rready || bready)
         flag($sformatf(
              "active during reset: arvalid=%0b awvalid=%0b wvalid=%0b rready=%0b bready=%0b",
              arvalid,

@@ -76,6 +76,9 @@ module tb_stub_engine #(
   state_t state;
   state_t after_b;
   logic ready_q;
+  logic rready_q;
+  logic bready_q;
+  logic [47:0] cycles;
   logic enable;
   logic [31:0] ring_base;
   logic [15:0] ring_size;
@@ -96,7 +99,11 @@ module tb_stub_engine #(
   logic mapped;
 
   assign access = psel && penable && pready;
-  assign pready = ready_q;
+
+  // the readies are gated by rst_n, as in the engine
+  assign pready = ready_q && rst_n;
+  assign m_axi_rready = rready_q && rst_n;
+  assign m_axi_bready = bready_q && rst_n;
 
   always_comb begin
     mapped = 1'b1;
@@ -111,6 +118,8 @@ module tb_stub_engine #(
       10'h007: prdata = {16'h0, ring_head};
       10'h008: prdata = {30'h0, irq_status};
       10'h009: prdata = {30'h0, irq_enable};
+      10'h010: prdata = cycles[31:0];
+      10'h011: prdata = {16'h0, cycles[47:32]};
       default: begin
         prdata = 32'h0;
         mapped = 1'b0;
@@ -147,19 +156,24 @@ module tb_stub_engine #(
       ring_head <= '0;
       irq_status <= '0;
       irq_enable <= '0;
+      cycles <= '0;
       beat <= '0;
       code_error <= '0;
       m_axi_arvalid <= 1'b0;
       m_axi_awvalid <= 1'b0;
       m_axi_wvalid <= 1'b0;
-      m_axi_rready <= 1'b0;
-      m_axi_bready <= 1'b0;
+      rready_q <= 1'b0;
+      bready_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
+      if (state != IDLE) cycles <= cycles + 1;
 
       if (access && pwrite && !pslverr) begin
         case (paddr[11:2])
-          10'h002: enable <= pwdata[0];
+          10'h002: begin
+            enable <= pwdata[0];
+            if (pwdata[2]) cycles <= '0;
+          end
           10'h004: if (!enable) ring_base <= {pwdata[31:6], 6'h0};
           10'h005: if (!enable) ring_size <= pwdata[15:0];
           10'h006: ring_tail <= pwdata[15:0];
@@ -181,7 +195,7 @@ module tb_stub_engine #(
         DESC_AR:
         if (m_axi_arready) begin
           m_axi_arvalid <= 1'b0;
-          m_axi_rready <= 1'b1;
+          rready_q <= 1'b1;
           beat <= '0;
           state <= DESC_R;
         end
@@ -195,7 +209,7 @@ module tb_stub_engine #(
           end
           beat <= beat + 1;
           if (m_axi_rlast) begin
-            m_axi_rready <= 1'b0;
+            rready_q <= 1'b0;
             state <= COPY_AR;
           end
         end
@@ -206,7 +220,7 @@ module tb_stub_engine #(
           m_axi_arvalid <= 1'b1;
         end else if (m_axi_arready) begin
           m_axi_arvalid <= 1'b0;
-          m_axi_rready <= 1'b1;
+          rready_q <= 1'b1;
           beat <= '0;
           state <= COPY_R;
         end
@@ -216,7 +230,7 @@ module tb_stub_engine #(
           buffer[beat[3:0]] <= m_axi_rdata;
           beat <= beat + 1;
           if (m_axi_rlast) begin
-            m_axi_rready <= 1'b0;
+            rready_q <= 1'b0;
             state <= COPY_AW;
           end
         end
@@ -238,7 +252,7 @@ module tb_stub_engine #(
         if (m_axi_wready) begin
           if (m_axi_wlast) begin
             m_axi_wvalid <= 1'b0;
-            m_axi_bready <= 1'b1;
+            bready_q <= 1'b1;
             after_b <= TOKEN_AW;
             state <= WAIT_B;
           end else begin
@@ -263,7 +277,7 @@ module tb_stub_engine #(
         TOKEN_W:
         if (m_axi_wready) begin
           m_axi_wvalid <= 1'b0;
-          m_axi_bready <= 1'b1;
+          bready_q <= 1'b1;
           after_b <= STATUS_AW;
           state <= WAIT_B;
         end
@@ -283,13 +297,13 @@ module tb_stub_engine #(
         STATUS_W:
         if (m_axi_wready) begin
           m_axi_wvalid <= 1'b0;
-          m_axi_bready <= 1'b1;
+          bready_q <= 1'b1;
           after_b <= FINISH;
           state <= WAIT_B;
         end
         WAIT_B:
         if (m_axi_bvalid) begin
-          m_axi_bready <= 1'b0;
+          bready_q <= 1'b0;
           state <= after_b;
         end
         FINISH: begin

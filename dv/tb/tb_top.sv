@@ -246,6 +246,10 @@ module tb_top
   int unsigned irq_waits = 0;
   logic [31:0] ring_base = '0;
   logic [15:0] ring_size = '0;
+  string first_access = "";
+  logic [2:0] pprot_value = '0;
+  logic [31:0] aw_watch = '0;
+  bit aw_watch_hit = 1'b0;
 
   function automatic void fail(string reason);
     if (failure == "") failure = reason;
@@ -310,7 +314,7 @@ module tb_top
     paddr = address;
     pwdata = write ? data : 32'h0;
     pstrb = write ? strobe : 4'h0;
-    pprot = 3'b000;
+    pprot = pprot_value;
     ok = 1'b0;
     read_data = '0;
     error = 1'b0;
@@ -389,6 +393,59 @@ module tb_top
     end
   endtask
 
+  task automatic drive_setup(input bit write, input logic [11:0] address, input logic [31:0] data);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = write ? data : 32'h0;
+    pstrb = write ? 4'hF : 4'h0;
+    pprot = pprot_value;
+  endtask
+
+  // A RESET line can hold one APB access in the reset pulse. DURING starts its
+  // setup phase in the second reset cycle, ACROSS one cycle before rst_n
+  // falls, so that the engine samples the setup phase out of reset. The access
+  // phase lasts until rst_n rises, and PREADY must stay low all along.
+  task automatic pulse_reset(input int hold, input string mode, input bit write,
+                             input logic [11:0] address, input logic [31:0] data,
+                             input string where, output bit ok);
+    ok = 1'b1;
+    if (mode == "ACROSS") begin
+      drive_setup(write, address, data);
+      @(negedge clk);
+      penable = 1'b1;
+    end else begin
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+    rst_n = 1'b0;
+    $display("[tb] cycle %0d: %s, %0d read and %0d write bursts in flight", cycle, where,
+             memory.outstanding_reads(), memory.outstanding_writes());
+
+    for (int i = 0; i < hold; i++) begin
+      if (mode == "DURING" && i == 1) drive_setup(write, address, data);
+      if (mode == "DURING" && i == 2) penable = 1'b1;
+      #(SETTLE);
+      if (pready && ok) begin
+        fail($sformatf(
+             "%s: PREADY high in reset cycle %0d with psel=%0b penable=%0b", where, i, psel, penable
+             ));
+        ok = 1'b0;
+      end
+      @(negedge clk);
+    end
+
+    // the next program line starts in the first cycle after reset
+    rst_n = 1'b1;
+    psel = 1'b0;
+    penable = 1'b0;
+    read_mark = memory.bytes_read;
+    write_mark = memory.bytes_written;
+  endtask
+
+  always @(posedge clk) if (rst_n && awvalid && awready && awaddr == aw_watch) aw_watch_hit = 1'b1;
+
   // host program
 
   task automatic run_command(input int number, input string text, output bit ok);
@@ -414,7 +471,8 @@ module tb_top
     data = fields > 2 ? 32'(hex_value(words[2])) : '0;
     mask = fields > 3 ? 32'(hex_value(words[3])) : '1;
     limit = fields > 1 ? decimal_value(words[1]) : 0;
-    where = $sformatf("apb.txt line %0d '%s'", number, text);
+    where = number == 0 ? $sformatf("+first_access '%s'", text) :
+        $sformatf("apb.txt line %0d '%s'", number, text);
 
     case (command)
       "W", "WE", "WP": begin
@@ -514,6 +572,81 @@ module tb_top
         end
       end
 
+      "RNZ", "RNE": begin
+        if (fields < (command == "RNE" ? 3 : 2)) begin
+          fail($sformatf("%s: missing operand", where));
+          ok = 1'b0;
+          return;
+        end
+        if (command == "RNZ") begin
+          mask = fields > 2 ? data : '1;
+          data = '0;
+        end
+        apb_read(address[11:0], value, done);
+        if (!done) begin
+          ok = 1'b0;
+          return;
+        end
+        if (((value ^ data) & mask) == 0) begin
+          fail($sformatf("%s: read %08h", where, value));
+          ok = 1'b0;
+          return;
+        end
+      end
+
+      "IRQ": begin
+        if (fields != 2 || (words[1] != "0" && words[1] != "1")) begin
+          fail($sformatf("%s: expected IRQ 0 or IRQ 1", where));
+          ok = 1'b0;
+          return;
+        end
+        #(SETTLE);
+        if (irq !== (words[1] == "1")) begin
+          fail($sformatf("%s: irq is %0b", where, irq));
+          ok = 1'b0;
+        end
+        @(negedge clk);
+      end
+
+      "RESET": begin
+        string mode = fields > 2 ? words[2] : "";
+        bit write = fields > 3 && words[3] == "W";
+        bit access_ok = fields == 2 || (fields == 5 && words[3] == "R") ||
+            (fields == 6 && words[3] == "W");
+        bit mode_ok = fields == 2 || mode == "ACROSS" || (mode == "DURING" && limit >= 3);
+        if (limit == 0 || !access_ok || !mode_ok) begin
+          fail($sformatf("%s: expected RESET cycles [DURING|ACROSS W address data|R address]", where
+               ));
+          ok = 1'b0;
+          return;
+        end
+        address = fields > 4 ? 32'(hex_value(words[4])) : '0;
+        data = fields > 5 ? 32'(hex_value(words[5])) : '0;
+        pulse_reset(int'(limit), mode, write, address[11:0], data, where, ok);
+      end
+
+      "WAIT_AW": begin
+        if (fields < 3) begin
+          fail($sformatf("%s: missing operand", where));
+          ok = 1'b0;
+          return;
+        end
+        limit = decimal_value(words[2]);
+        aw_watch = address;
+        aw_watch_hit = 1'b0;
+        for (longint unsigned waited = 0;; waited++) begin
+          @(negedge clk);
+          if (abort_program) return;
+          if (aw_watch_hit) break;
+          if (waited >= limit) begin
+            fail($sformatf("%s: no write burst at %08h after %0d cycles", where, address, limit));
+            dump_registers();
+            ok = 1'b0;
+            return;
+          end
+        end
+      end
+
       "DELAY": begin
         wait_cycles(int'(limit));
       end
@@ -535,8 +668,8 @@ module tb_top
 
   // reset
 
-  // rst_n rises together with the setup phase of an ID read, so the access
-  // falls in the first cycle after reset.
+  // rst_n rises together with the setup phase of an ID read, or of the
+  // +first_access command, so the access falls in the first cycle after reset.
   task automatic reset_engine(input int hold);
     logic [31:0] value;
     bit error;
@@ -548,6 +681,10 @@ module tb_top
     rst_n = 1'b1;
     read_mark = memory.bytes_read;
     write_mark = memory.bytes_written;
+    if (first_access != "") begin
+      run_command(0, first_access, ok);
+      return;
+    end
     apb_access(1'b0, REG_ID, 32'h0, 4'h0, value, error, ok);
     if (!ok || error || value != ID_VALUE)
       fail($sformatf(
@@ -1104,6 +1241,11 @@ module tb_top
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("max_rd_bytes=%d", max_rd_bytes));
     void'($value$plusargs("max_wr_bytes=%d", max_wr_bytes));
+    if ($value$plusargs("pprot=%d", pprot_value)) $display("[tb] pprot driven as %0d", pprot_value);
+    if ($value$plusargs("first_access=%s", first_access)) begin
+      foreach (first_access[i]) if (first_access[i] == ",") first_access.putc(i, " ");
+      $display("[tb] first access after reset: %s", first_access);
+    end
     if ($test$plusargs("counters")) read_counters = 1'b1;
     if ($test$plusargs("log_writes")) log_writes = 1'b1;
     $display("[tb] case %s, build C=%0d H=%0d F=%0d P_ROPE=%0d", case_dir, C_CAP, H_CAP, F_CAP,
