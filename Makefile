@@ -59,10 +59,17 @@ unit:
 	  -f dv/unit/$(UNIT)/files.f dv/unit/sn_tb_watchdog.sv $(BUILD)/unit/$(UNIT)/watchdog_bind.sv \
 	  -o sim > $(BUILD)/unit/$(UNIT)/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1; }
-	@cd $(BUILD)/unit/$(UNIT) && ./obj/sim $(SIM_ARGS) +vectors=. > run.log 2>&1; \
-	  status=$$?; tail -5 run.log; \
-	  if [ $$status -eq 0 ] && grep -q "TEST PASSED" run.log; then echo "unit $(UNIT): PASS"; \
-	  else echo "unit $(UNIT): FAIL"; exit 1; fi
+	@# The default seed, then the extra seeds of the unit's seeds.txt
+	@cd $(BUILD)/unit/$(UNIT) && failed=0; \
+	  for seed in default $$(grep -v '^#' $(CURDIR)/dv/unit/$(UNIT)/seeds.txt 2>/dev/null); do \
+	    if [ $$seed = default ]; then log=run.log; args="$(SIM_ARGS)"; \
+	    else log=run_seed$$seed.log; \
+	      args="$(filter-out +verilator+seed+%,$(SIM_ARGS)) +verilator+seed+$$seed +seed=$$seed"; fi; \
+	    ./obj/sim $$args +vectors=. > $$log 2>&1; status=$$?; \
+	    if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then echo "seed $$seed: passed"; \
+	    else tail -5 $$log; echo "seed $$seed: failed"; failed=1; fi; \
+	  done; \
+	  if [ $$failed -eq 0 ]; then echo "unit $(UNIT): PASS"; else echo "unit $(UNIT): FAIL"; exit 1; fi
 
 unit-all:
 	@set -e; for u in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit UNIT=$$u; done

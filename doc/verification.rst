@@ -114,6 +114,14 @@ The hardest units have testbenches of their own in ``dv/unit``, each with
 expected values from a Python generator or testbench functions written from
 the contract.
 
+Each testbench draws its random traffic from a seed given by ``+seed``, with a
+fixed default. ``make unit`` runs the default and then the extra seeds listed in
+the unit's ``seeds.txt``, which were picked from a sweep of 100 to 200 seeds per
+unit for the paths furthest from the default. Note that Verilator gives every
+process that forks or calls ``process::self`` its own generator, which
+``$urandom(seed)`` does not reseed, so the shared ``seed_random`` function seeds
+both. ``make coverage`` runs the default seed only.
+
 .. list-table::
    :header-rows: 1
 

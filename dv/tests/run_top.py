@@ -202,7 +202,7 @@ def run_test(test, timeout):
 
 
 def main():
-    global BUILD, JOBS
+    global BUILD, JOBS, SEED
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", dest="select", help="run only tests whose name contains this")
     parser.add_argument("--list", action="store_true", help="list the selected tests")
@@ -213,12 +213,15 @@ def main():
     parser.add_argument("--build-dir", help="build and case folder, build/top by default")
     parser.add_argument("--vflags", default="", help="extra Verilator flags for every build")
     parser.add_argument("--plusargs", default="", help="extra plusargs for every test")
+    parser.add_argument("--seed", type=int, default=SEED,
+                        help="+verilator+seed and +seed of every test, 1 by default")
     args = parser.parse_args()
 
     # a private build folder keeps parallel runs from rebuilding each other's models
     if args.build_dir:
         BUILD = os.path.abspath(args.build_dir)
     JOBS = args.workers
+    SEED = args.seed
     EXTRA_VFLAGS.extend(shlex.split(args.vflags))
     EXTRA_PLUSARGS.extend(shlex.split(args.plusargs))
 

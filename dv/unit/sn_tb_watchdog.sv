@@ -20,4 +20,6 @@ module sn_tb_watchdog (
     end
   end
 
+  final $display("watchdog: end of test after %0d cycles", cycles);
+
 endmodule

@@ -351,8 +351,11 @@ module tb_att;
     if (!op.ready) $fatal(1, "not idle after flush");
   endtask
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     string dir;
+    seed_random(1);
     if (!$value$plusargs("vectors=%s", dir)) dir = ".";
     cases_file = $fopen({dir, "/cases.txt"}, "r");
     exp_file   = $fopen({dir, "/exp.txt"}, "r");

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pkg/sn_pkg.sv
 rtl/if/sn_ring_if.sv
 rtl/if/sn_perf_if.sv

@@ -192,6 +192,8 @@ module tb_csr;
     if (!write) check(rdata == 32'h534e_5055, "ID in the first cycle after reset");
   endtask
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     logic [31:0] data;
     logic [31:0] value;
@@ -199,7 +201,7 @@ module tb_csr;
     logic [11:0] unmapped[6];
     logic [11:0] read_only[7];
 
-    void'($urandom(32'd4242));
+    seed_random(4242);
 
     // Reset values, with a read in the first cycle after reset
     reset_with_access(0);
@@ -433,6 +435,8 @@ module tb_csr;
       expect_reg(CNT_FIRST + 12'(8 * i + 4), 32'(expected_count[i] >> 32));
     end
     check(expected_count[3] > 0 && expected_count[0] > 0, "counters moved");
+    $display("counters after random events: %0d %0d %0d %0d %0d", expected_count[0],
+             expected_count[1], expected_count[2], expected_count[3], expected_count[4]);
     @(negedge clk);
     perf_events = 5'h1f;
     write_reg(CTRL, 32'h4);

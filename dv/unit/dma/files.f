@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pkg/sn_pkg.sv
 rtl/if/sn_dma_ctl_if.sv
 rtl/if/sn_dma_rd_if.sv

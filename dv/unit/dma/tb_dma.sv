@@ -775,6 +775,30 @@ module tb_dma;
     $display("%s: done at cycle %0d", name, cycle);
   endtask
 
+  // Bursts on AW or waiting for B whose response goes to sn_cmd as a report.
+  // Plain cmd writes and spm writes are not counted, because they are never
+  // reported.
+  function automatic int reported_in_flight();
+    int count;
+    count = 0;
+    foreach (aw_q[i]) count += int'(will_report(aw_q[i]));
+    foreach (b_q[i]) count += int'(will_report(b_q[i]));
+    return count;
+  endfunction
+
+  function automatic bit will_report(input burst_t burst);
+    int c;
+    if (burst.beat < WR_BASE_BEAT) return 1'b0;
+    c = (burst.beat - WR_BASE_BEAT) / WR_REGION_BEATS;
+    if (c >= WR_CLIENTS) return 1'b0;
+    foreach (wr_open[c][i]) begin
+      if (burst.beat >= wr_open[c][i].next && burst.beat < wr_open[c][i].stop) begin
+        return wr_open[c][i].token || wr_open[c][i].row;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic start_write_clients(input int cmd, input int head, input int spm);
     for (int c = 0; c < RD_CLIENTS; c++) start_reads[c] = 0;
     start_writes[0] = cmd;
@@ -826,10 +850,12 @@ module tb_dma;
     $display("%s: drained at cycle %0d", name, cycle);
   endtask
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     real rate;
     longint span;
-    void'($urandom(32'd20261220));
+    seed_random(20261220);
     for (int i = 0; i < MEM_BEATS; i++) begin
       mem[i] = {$urandom, $urandom, $urandom, $urandom};
       shadow[i] = mem[i];
@@ -957,7 +983,7 @@ module tb_dma;
     begin
       int waited;
       waited = 0;
-      while (aw_q.size() + b_q.size() < 8) begin
+      while (reported_in_flight() < 8) begin
         @(negedge clk);
         if (++waited > PHASE_LIMIT) $fatal(1, "bursts never in flight");
       end

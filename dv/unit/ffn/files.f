@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pkg/sn_pkg.sv
 rtl/if/sn_epi_if.sv
 rtl/if/sn_job_if.sv

@@ -271,11 +271,13 @@ module tb_ffn;
 
   string vectors;
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     checks = 0;
     cycle = 0;
     last_write_cycle = -10;
-    void'($urandom(32'd4711));
+    seed_random(4711);
     if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
     $readmemh({vectors, "/sigmoid.hex"}, sigmoid);
 

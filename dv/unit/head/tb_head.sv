@@ -59,6 +59,7 @@ module tb_head;
   end
 
   `include "sn_tb_op_tasks.sv"
+  `include "sn_tb_seed.sv"
 
   task automatic run_op(input op_t req, output logic [31:0] result);
     int cycles;
@@ -111,7 +112,7 @@ module tb_head;
     fd = $fopen({path, "/head_vectors.txt"}, "r");
     if (fd == 0) $fatal(1, "no vector file in %s", path);
 
-    $urandom(11);
+    seed_random(11);
     ready_pct = 100;
     latency = 20;
     ops_run = 0;

@@ -330,6 +330,8 @@ module tb_mm;
     group_bitlinear = bitlinear_cycles;
   endtask
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     int checks;
     int fd;
@@ -337,7 +339,7 @@ module tb_mm;
     int n;
     string kind;
     string path;
-    void'($urandom(32'd7));
+    seed_random(7);
     if (!$value$plusargs("vectors=%s", path)) path = ".";
 
     fd = $fopen({path, "/sizes.txt"}, "r");

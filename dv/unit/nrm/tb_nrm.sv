@@ -68,6 +68,7 @@ module tb_nrm;
   endfunction
 
   `include "sn_tb_op_tasks.sv"
+  `include "sn_tb_seed.sv"
 
   task automatic run_op(input op_t req);
     int cycles;
@@ -101,7 +102,7 @@ module tb_nrm;
     fd = $fopen({path, "/nrm_vectors.txt"}, "r");
     if (fd == 0) $fatal(1, "no vector file in %s", path);
 
-    $urandom(7);
+    seed_random(7);
     ready_pct = 100;
     ops_run = 0;
     lenient = 1'b0;

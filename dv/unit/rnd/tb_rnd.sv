@@ -642,9 +642,11 @@ module tb_rnd;
     if (guard == 5000) $fatal(1, "outputs did not drain");
   endtask
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     checks = 0;
-    void'($urandom(32'd20260));
+    seed_random(20260);
     reset_all();
     test_pow2();
     test_div127();

@@ -213,9 +213,11 @@ module tb_rope;
 
   string vectors;
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     checks = 0;
-    void'($urandom(32'd1234));
+    seed_random(1234);
     if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
     $readmemh({vectors, "/cos.hex"}, cos_raw);
     $readmemh({vectors, "/sin.hex"}, sin_raw);

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pkg/sn_pkg.sv
 rtl/if/sn_tbl_if.sv
 rtl/common/sn_fifo.sv

@@ -21,6 +21,7 @@ module tb_sample;
   int checks;
   int longest_walk;
   int choices_seen;
+  int choices_at_flush;
   int logits[LOGITS_MAX];
 
   sn_tbl_if tbl ();
@@ -102,6 +103,7 @@ module tb_sample;
         flush = 1'b1;
         @(negedge clk);
         flush = 1'b0;
+        choices_at_flush = choices_seen;
         return;
       end
       logit_valid = 1'b0;
@@ -121,6 +123,7 @@ module tb_sample;
       flush = 1'b1;
       @(negedge clk);
       flush = 1'b0;
+      choices_at_flush = choices_seen;
     end
   endtask
 
@@ -157,12 +160,17 @@ module tb_sample;
       end
       rand_word = word[31:0];
 
-      // Aborted attempt, then the full row
+      // Aborted attempt, then the full row. A short walk can end before a
+      // flush meant for the walk, so one choice is allowed ahead of that flush
+      // but never ahead of row_done.
       if (abort_at >= 0) begin
         seen = choices_seen;
         stream_row(count, gap_pct, abort_at);
         idle(100);
-        if (choices_seen != seen) $fatal(1, "row %0d: choice after flush", row);
+        if (choices_seen != choices_at_flush) $fatal(1, "row %0d: choice after flush", row);
+        if (choices_at_flush - seen > (abort_at == count ? 1 : 0)) begin
+          $fatal(1, "row %0d: %0d choices before the flush", row, choices_at_flush - seen);
+        end
         checks++;
       end
       seen = choices_seen;
@@ -197,8 +205,10 @@ module tb_sample;
     $fclose(fd);
   endtask
 
+  `include "sn_tb_seed.sv"
+
   initial begin
-    process::self().srandom(260500);
+    seed_random(260500);
     if (!$value$plusargs("vectors=%s", vectors)) vectors = ".";
     checks = 0;
     longest_walk = 0;

@@ -61,7 +61,10 @@ module tb_spm;
       .checks(wide_checks)
   );
 
+  `include "sn_tb_seed.sv"
+
   initial begin
+    seed_random(1);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
