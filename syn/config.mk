@@ -14,6 +14,19 @@ export VERILOG_FILES = $(addprefix $(SN_ROOT)/,$(shell grep -v '^\s*\(//\|#\|$$\
 export SDC_FILE = $(SN_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export YOSYS_FLAGS = -v 3 -t
+
+# Hierarchy
+# Mapped as one flat netlist, abc did not finish the full build in over an
+# hour. The keep list in synth_keep.tcl splits it into one abc run per unit
+# and per large block, and timing.tcl still times the whole netlist.
+export SYNTH_CANONICALIZE_TCL = $(SN_ROOT)/syn/synth_keep.tcl
+
+# abc script
+# The speed script had not finished one attention head (about 200k gates)
+# when the area script had mapped it in under five minutes, so we use the
+# area script. It still maps against the clock period and sizes for delay.
+export ABC_AREA = 1
 
 # Layout cut with the array and lanes at full size
 ifeq ($(SN_BUILD),cut)
