@@ -271,10 +271,12 @@ module sn_cmd_layer
         nrm_valid = all_idle && (spill_idle || state != S_FFN_NORM);
       end
 
-      // Spill of a K/V block once its stores are in the bank
+      // Spill of a K/V block once its stores are in the bank. We also wait
+      // for the previous spill's count to clear, because sn_spm is ready
+      // again in the cycle of its done and must not take an operation then.
       S_KV_SPILL: begin
         op.kind   = OP_SPILL;
-        spm_valid = all_idle;
+        spm_valid = all_idle && spill_idle;
       end
 
       // Fill of earlier positions once every spill write has been answered

@@ -103,13 +103,17 @@ module sn_cmd_layer_chk
       spm_valid |-> (op.kind == OP_SPILL || op.kind == OP_FILL) && all_idle);
 
   // A fill reads records only after every spill is out of the bank and
-  // written, and the F store waits for the spills
+  // written, the F store waits for the spills, and sn_spm holds one
+  // operation at a time
   a_fill_after_spill :
   assert property (@(posedge clk) disable iff (!rst_n)
       (spm_valid && op.kind == OP_FILL) |-> (spill_idle && bus_wr_idle));
   a_ffn_after_spill :
   assert property (@(posedge clk) disable iff (!rst_n)
       (nrm_valid && op.kind == OP_NORM && op.wsel) |-> spill_idle);
+  a_spm_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_valid |-> (pend_spill == '0) && (pend_fill == '0));
   a_spill_fill_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(pend_fill != '0 && pend_spill != '0));
 

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/pkg/sn_pkg.sv
 rtl/if/sn_code_rd_if.sv
 rtl/if/sn_code_wr_if.sv

@@ -1406,6 +1406,8 @@ module tb_cmd;
     return heads;
   endfunction
 
+  `include "sn_tb_seed.sv"
+
   initial begin
     desc_t d;
     int_list_t heads;
@@ -1417,7 +1419,7 @@ module tb_cmd;
     int rows_held;
     int rows_in_flight;
 
-    void'($urandom(32'd20260));
+    seed_random(20260);
     checks = 0;
     tail = 0;
     completions_read = 0;
