@@ -132,3 +132,4 @@ coverage:
 
 # Synthesis and post-synthesis timing, outside CI
 include syn/synth.mk
+include syn/pnr.mk

@@ -1,0 +1,59 @@
+# Unit place and route on ASAP7, outside CI
+
+# Roughly smallest first
+PNR_UNITS := csr cmd dma wld rope spm head nrm ffn rnd att tmx
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 2
+
+# abc hangs under a dumb terminal or a long inherited TMPDIR, so it gets a
+# real TERM and a temporary folder in the build tree.
+PNR_TMPDIR = $(abspath $(PNR_DIR))/tmp
+PNR_ORFS = mkdir -p $(PNR_TMPDIR) && env TMPDIR=$(PNR_TMPDIR) TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) UNIT=$(1) \
+  NUM_CORES=$(PNR_CORES)
+PNR_REPORT = $(abspath $(PNR_DIR))/sn_$(1).rpt
+PNR_LOGS = $(abspath $(PNR_DIR))/logs/asap7/sn_$(1)/cut
+
+.PHONY: pnr pnr-unit
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
+	@failed=""; for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+pnr-unit:
+	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "UNIT must be one of $(PNR_UNITS)"; exit 2; }
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(call PNR_REPORT,$(UNIT))
+	$(call PNR_ORFS,$(UNIT)) route
+	$(call PNR_ORFS,$(UNIT)) run RUN_SCRIPT=$(abspath syn/pnr/check.tcl) RUN_LOG_NAME_STEM=5_4_check \
+	  SN_PNR_REPORT=$(call PNR_REPORT,$(UNIT))
+	$(PYTHON) syn/pnr/check_pnr.py $(call PNR_REPORT,$(UNIT)) $(call PNR_LOGS,$(UNIT))/5_2_route.json
+
+# Netlist X check
+# Icarus warns "sorry" about specify paths in the ASAP7 sequential cell file.
+# They only carry timing, so we keep those lines out of a failed build log.
+XCHECK_UNIT ?= csr
+XCHECK_DIR = $(PNR_DIR)/xcheck_$(XCHECK_UNIT)
+XCHECK_NETLIST = $(abspath $(PNR_DIR))/results/asap7/sn_$(XCHECK_UNIT)/cut/1_2_yosys.v
+XCHECK_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+.PHONY: pnr-xcheck
+
+pnr-xcheck:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
+	@test -n "$(XCHECK_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 2; }
+	@mkdir -p $(XCHECK_DIR)
+	$(call PNR_ORFS,$(XCHECK_UNIT)) synth
+	$(PYTHON) syn/pnr/xcheck.py $(XCHECK_NETLIST) sn_$(XCHECK_UNIT) $(XCHECK_DIR)/tb_xcheck.v
+	@$(IVERILOG) -g2012 -o $(XCHECK_DIR)/sim $(XCHECK_DIR)/tb_xcheck.v $(XCHECK_NETLIST) \
+	  $(shell grep -v '^\s*\(//\|#\|$$\)' $(MODEL_F)) $(XCHECK_CELLS) > $(XCHECK_DIR)/build.log 2>&1 || \
+	  { grep -v sorry $(XCHECK_DIR)/build.log; exit 1; }
+	@$(VVP) -n $(XCHECK_DIR)/sim > $(XCHECK_DIR)/run.log 2>&1; status=$$?; tail -4 $(XCHECK_DIR)/run.log; \
+	  if [ $$status -eq 0 ] && grep -q "XCHECK PASSED" $(XCHECK_DIR)/run.log; then \
+	    echo "pnr-xcheck $(XCHECK_UNIT): PASS"; \
+	  else echo "pnr-xcheck $(XCHECK_UNIT): FAIL"; exit 1; fi

@@ -1,0 +1,47 @@
+# Sarria-NPU unit layout on ASAP7, one unit per run
+
+SN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
+UNIT ?= csr
+
+export PLATFORM = asap7
+export DESIGN_NAME = sn_$(UNIT)
+export DESIGN_NICKNAME = sn_$(UNIT)
+export FLOW_VARIANT = cut
+export WORK_HOME ?= $(SN_ROOT)/build/pnr
+
+# Sources
+# The unit tops keep their interface ports. slang flattens each one into
+# plain ports named after the interface and member (ring.enable), so no
+# wrapper is needed.
+export VERILOG_FILES = $(addprefix $(SN_ROOT)/,$(shell grep -v '^\s*\(//\|#\|$$\)' $(SN_ROOT)/rtl/sn_top.f))
+export SDC_FILE = $(SN_ROOT)/syn/pnr/constraints.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Cut-build parameters, as sn_top passes them
+SN_PARAMS_cmd = C_CAP 32 H_CAP 4 F_CAP 336 P_ROPE_CAP 32
+SN_PARAMS_wld = F_CAP 336
+SN_PARAMS_rope = P_ROPE_CAP 32
+SN_PARAMS_nrm = H_CAP 4
+SN_PARAMS_att = C_CAP 32
+SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
+export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT))
+
+# Memory macros
+SN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach m,$(SN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

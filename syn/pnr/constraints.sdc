@@ -1,0 +1,53 @@
+# Sarria-NPU unit constraints (ASAP7 times in ps)
+
+current_design $::env(DESIGN_NAME)
+
+set clk_period 2220
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4.0 [all_outputs]
+
+# Port budgets as fractions of the period: max input, min input, max output, min output
+# The APB, AXI, reset and interrupt ports keep the budgets of the sn_top
+# constraints, so a unit that owns them is held to the same numbers.
+set budgets {
+  apb {0.30 0.05 0.30 -0.05}
+  axi {0.50 0.05 0.50 -0.05}
+  reset {0.20 0.05 0.20 -0.05}
+  unit {0.50 0.05 0.50 -0.05}
+}
+
+# Unit boundary
+# Every interface port (job.valid) meets a port of another unit on the same
+# clock, so a path across the boundary gets half the period on each side.
+# Every unit promises its outputs hold for 5 % of the period and expects the
+# same of its inputs.
+proc port_group { name } {
+  if { [regexp {^(psel|penable|pwrite|paddr|pwdata|pstrb|pprot|prdata|pready|pslverr)(\[|$)} $name] } {
+    return apb
+  }
+  if { [string match m_axi_* $name] } {
+    return axi
+  }
+  if { $name eq "rst_n" || $name eq "irq" } {
+    return reset
+  }
+  return unit
+}
+
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if { $name eq "clk" } {
+    continue
+  }
+  lassign [dict get $budgets [port_group $name]] in_max in_min out_max out_min
+  if { [get_property $port direction] eq "input" } {
+    set_input_delay -max [expr {$in_max * $clk_period}] -clock clk $port
+    set_input_delay -min [expr {$in_min * $clk_period}] -clock clk $port
+  } else {
+    set_output_delay -max [expr {$out_max * $clk_period}] -clock clk $port
+    set_output_delay -min [expr {$out_min * $clk_period}] -clock clk $port
+  }
+}
