@@ -256,3 +256,27 @@ in the product.
    * - all others
      - killed
      - By their unit test
+
+Synthesis and layout
+--------------------
+
+``make synth`` runs the stock OpenROAD-flow-scripts synthesis on ASAP7 with
+the slang frontend and ``syn/constraints.sdc``, one clock of 2,220 ps with
+separate minimum and maximum delays on every port. Mapped as one flat netlist,
+abc did not finish in over an hour, so ``syn/synth_keep.tcl`` keeps every unit
+and its large blocks as modules of their own and abc maps them one at a time.
+``syn/timing.tcl`` then times the whole netlist at the WC corner and writes
+the worst slack, the cells and flops of each unit, the largest flop arrays and
+the worst paths traced back to their RTL files, and ``syn/check_report.py``
+fails on any missing or unparsed section.
+
+``make pnr`` takes each unit of the cut build through the stock flow to
+detailed route, from one config (``syn/pnr/config.mk``) and one SDC
+(``syn/pnr/constraints.sdc``). The unit's SystemVerilog interface ports become
+flat ports through slang. Ports that reach the chip keep the budgets of the
+top-level SDC, and every interface port gets half the cycle on each side.
+``syn/pnr/check.tcl`` and ``syn/pnr/check_pnr.py`` fail a unit on an unrouted
+net, a router DRC violation, a row without a tap cell or negative setup or
+hold slack at the WC or BC corner. ``make pnr-xcheck`` simulates one unit's
+synthesized netlist in Icarus from X, holds reset, and checks that every
+control output is known afterwards. The README lists which units have passed.

@@ -69,7 +69,7 @@ clock, targeted at 450 MHz on ASAP7.
 | `dv/mutants/` | Mutant table, its draw script and runner |
 | `doc/` | Interface specification, microarchitecture, verification and design review |
 | `include/` | Register header for software |
-| `syn/` | Elaboration script, flow configuration, clock and port constraints, timing report script |
+| `syn/` | Elaboration script, synthesis configuration, clock and port constraints, timing report script, and the unit place-and-route flow in `syn/pnr/` |
 
 ## Running
 
@@ -88,7 +88,9 @@ make lint test elab
 | `make formal` | SymbiYosys proof of the vector divider core against a restoring divider at 12-bit widths, and the same comparison in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
-| `make synth` | ASAP7 synthesis through OpenROAD-flow-scripts and post-synthesis timing at the slow corner (outside CI, see Known issues) |
+| `make synth` | ASAP7 synthesis of the full build through OpenROAD-flow-scripts, with each unit mapped on its own, and post-synthesis timing at the slow corner (`SYN_BUILD=cut` for the cut build; outside CI, see Known issues) |
+| `make pnr` | The stock OpenROAD flow unit by unit on the cut build, from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
+| `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset |
 
 `.ci/run` installs what is missing, then runs `make lint test elab`,
 `make coverage`, `make formal` and `make mutants`. Test inputs that the project writes are in
@@ -107,7 +109,9 @@ make lint test elab
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
 | RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,505 of 3,567), no exclusions | `make coverage` |
 | RTL branches covered | 90% | 96.5% (1,728 of 1,790), no exclusions | `make coverage` |
-| Cover points of the test plan | every one | 17 of 17 | `make coverage` |
+| Cover points of the test plan | every one | 21 of 21 | `make coverage` |
+| Worst setup slack after synthesis, cut build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
+| Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
@@ -120,6 +124,8 @@ and was not measured on its own.
 
 | Item | Reason |
 | --- | --- |
-| Clock | 450 MHz is not measured. `make synth` on the full build was stopped after 69 minutes with abc still mapping about 1.8 million gates as one flat module, and the cut build (`make synth SYN_BUILD=cut`) had not finished when this landed. Hierarchical synthesis is the next attempt. `make pnr` does not exist yet |
+| Clock at full size | `make synth` on the full build has no figure. With the unit hierarchy kept it takes about 85 minutes and 12 GB, and the run of this landing was killed for lack of memory while abc mapped `sn_tmx_dot`, with other flows running beside it. The best figure is the cut build's: +464 ps of setup slack at 2,220 ps after synthesis, with the array and lanes at full size |
+| Place and route | `make pnr` passes for csr only. cmd routes with no DRC but fails setup by 143 ps at WC on a path from port to port (`dma_ctl.wr_idle` to `op_spm.valid` through `sn_cmd_layer`), and dma fails by 296 ps after global route on `ctl.flush` to the write clients' ready outputs, because the unit SDC gives each side of a unit port half the cycle. Both are paths inside `sn_top`, which meets timing after synthesis, but the RTL will register them or the budgets will be taken from `sn_top`. rope's detailed route was killed twice for lack of memory on this 24 GiB machine, and ffn, nrm, rnd, wld, tmx, att, head and spm were not run |
+| Netlist checks | Only the csr netlist has been through `make pnr-xcheck`. The synthesized full netlist has not run a top-level test |
 | RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
