@@ -15,20 +15,19 @@ interface sn_epi_if;
   logic [AMAX_W-1:0] amax;
   logic last;
 
-  // Everything a beat carries besides the handshake, for the bound checkers
+  // Beat contents as the package types, for the units and the bound checkers
+  function automatic epi_tags_t tags();
+    return
+    '{row: row, slot: slot, col: col, matrix: matrix, layer: layer, amax: amax, last: last}
+    ;
+  endfunction
+
+  function automatic epi_beat_t beat();
+    return '{value: value, tags: tags()};
+  endfunction
+
   function automatic logic [PAYLOAD_W-1:0] payload();
-    epi_beat_t beat;
-    beat.value = value;
-    beat.tags = '{
-        row: row,
-        slot: slot,
-        col: col,
-        matrix: matrix,
-        layer: layer,
-        amax: amax,
-        last: last
-    };
-    return beat;
+    return beat();
   endfunction
 
   modport source(
@@ -42,6 +41,8 @@ interface sn_epi_if;
       output amax,
       output last,
       input ready,
+      import tags,
+      import beat,
       import payload
   );
 
@@ -56,6 +57,8 @@ interface sn_epi_if;
       input amax,
       input last,
       output ready,
+      import tags,
+      import beat,
       import payload
   );
 endinterface

@@ -40,16 +40,7 @@ module sn_rnd_quant
   logic accept;
   logic [$clog2(WAIT_DEPTH+1)-1:0] wait_count;
 
-  assign in_beat.value = epi_in.value;
-  assign in_beat.tags = '{
-          row: epi_in.row,
-          slot: epi_in.slot,
-          col: epi_in.col,
-          matrix: epi_in.matrix,
-          layer: epi_in.layer,
-          amax: epi_in.amax,
-          last: epi_in.last
-      };
+  assign in_beat = epi_in.beat();
   assign epi_in.ready = wait_in_ready;
   assign accept = epi_in.valid && epi_in.ready;
 

@@ -91,15 +91,7 @@ module sn_rnd_scale
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      tags_q1 <= '{
-          row: epi_in.row,
-          slot: epi_in.slot,
-          col: epi_in.col,
-          matrix: epi_in.matrix,
-          layer: epi_in.layer,
-          amax: epi_in.amax,
-          last: epi_in.last
-      };
+      tags_q1 <= epi_in.tags();
       for (int lane = 0; lane < LANES; lane++) begin
         dot_q1[lane] <= epi_in.value[lane][DOT_W-1:0];
       end

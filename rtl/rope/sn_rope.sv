@@ -96,18 +96,7 @@ module sn_rope
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      buffer_mem[write_ptr] <= '{
-          value: epi_in.value,
-          tags: '{
-              row: epi_in.row,
-              slot: epi_in.slot,
-              col: epi_in.col,
-              matrix: epi_in.matrix,
-              layer: epi_in.layer,
-              amax: epi_in.amax,
-              last: epi_in.last
-          }
-      };
+      buffer_mem[write_ptr] <= epi_in.beat();
     end
   end
 
