@@ -107,8 +107,8 @@ make lint test elab
 | Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,505 of 3,567), no exclusions | `make coverage` |
-| RTL branches covered | 90% | 96.5% (1,728 of 1,790), no exclusions | `make coverage` |
+| RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,532 of 3,594), no exclusions | `make coverage` |
+| RTL branches covered | 90% | 96.6% (1,741 of 1,803), no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 21 of 21 | `make coverage` |
 | Worst setup slack after synthesis, cut build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
