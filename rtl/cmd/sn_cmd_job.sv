@@ -328,7 +328,7 @@ module sn_cmd_job
 
   // Steps whose token write has been answered, for the loop's own end test
   always_ff @(posedge clk) begin
-    if (state == J_SHAPE) begin
+    if (!rst_n || state == J_SHAPE) begin
       steps <= '0;
     end else if (state == J_TOKEN_DONE && !dma_err && !halt) begin
       steps <= steps + 1'b1;
