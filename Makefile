@@ -59,7 +59,8 @@ unit:
 	  -f dv/unit/$(UNIT)/files.f dv/unit/sn_tb_watchdog.sv $(BUILD)/unit/$(UNIT)/watchdog_bind.sv \
 	  -o sim > $(BUILD)/unit/$(UNIT)/build.log 2>&1 || \
 	  { tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1; }
-	@# The default seed, then the extra seeds of the unit's seeds.txt
+	@# The default seed, then the extra seeds of the unit's seeds.txt, up to
+	@# the first failure
 	@cd $(BUILD)/unit/$(UNIT) && failed=0; \
 	  for seed in default $$(grep -v '^#' $(CURDIR)/dv/unit/$(UNIT)/seeds.txt 2>/dev/null); do \
 	    if [ $$seed = default ]; then log=run.log; args="$(SIM_ARGS)"; \
@@ -67,7 +68,7 @@ unit:
 	      args="$(filter-out +verilator+seed+%,$(SIM_ARGS)) +verilator+seed+$$seed +seed=$$seed"; fi; \
 	    ./obj/sim $$args +vectors=. > $$log 2>&1; status=$$?; \
 	    if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then echo "seed $$seed: passed"; \
-	    else tail -5 $$log; echo "seed $$seed: failed"; failed=1; fi; \
+	    else tail -5 $$log; echo "seed $$seed: failed"; failed=1; break; fi; \
 	  done; \
 	  if [ $$failed -eq 0 ]; then echo "unit $(UNIT): PASS"; else echo "unit $(UNIT): FAIL"; exit 1; fi
 

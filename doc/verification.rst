@@ -253,6 +253,18 @@ in the product.
      - equivalent
      - ``(a > n) ? n : a`` and ``(a >= n) ? n : a`` agree when a equals n,
        proved by ``eqy``
+   * - 13
+     - left the table
+     - Its line in ``sn_dma_wr`` is gone, because the text now appears twice
+       after the write path started tagging its bursts. Row 31 was drawn in
+       its place with ``draw.py --count 1 --seed 2``
+   * - 31
+     - waived
+     - The reset value of ``complete_ring_err`` in ``sn_cmd_ring`` is never
+       read. ``sn_csr`` samples it only in ``R_COMPLETE``, which is entered
+       only from ``R_STATUS_WAIT``, where the flop is written every cycle. The
+       mutated module differs at its own output right after reset, so eqy on
+       the module cannot prove it, and a proof over ``sn_top`` was not run
    * - all others
      - killed
      - By their unit test

@@ -103,9 +103,12 @@ def main():
     pool = [row for row in candidates() if (row[2], row[3]) not in taken]
     keyed = {f"{row[2]}:{row[3]}": row for row in pool}
     picked = []
+    # An odd count gives control lines the extra row
+    shares = {"control": args.count - args.count // 2, "data": args.count // 2}
     for kind in ("control", "data"):
         keys = [key for key, row in keyed.items() if row[1] == kind]
-        picked += shuffled(sorted(keys), args.count // 2, f"{args.seed}-{kind}")
+        if shares[kind]:
+            picked += shuffled(sorted(keys), shares[kind], f"{args.seed}-{kind}")
 
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
     new_rows = []

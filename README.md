@@ -110,6 +110,7 @@ make lint test elab
 | RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,532 of 3,594), no exclusions | `make coverage` |
 | RTL branches covered | 90% | 96.6% (1,741 of 1,803), no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 21 of 21 | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, cut build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
 
