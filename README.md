@@ -111,7 +111,8 @@ make lint test elab
 | RTL branches covered | 90% | 96.6% (1,741 of 1,803), no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 21 of 21 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
-| Worst setup slack after synthesis, cut build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
+| Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), run before the last two RTL edits of this tree (a shared tag function in `sn_epi_if` and a counter reset in `sn_cmd_job`) | `make synth` |
+| The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
 
 The decode figure is the difference between a job of one step and a job of two
@@ -125,8 +126,8 @@ and was not measured on its own.
 
 | Item | Reason |
 | --- | --- |
-| Clock at full size | `make synth` on the full build has no figure. With the unit hierarchy kept it takes about 85 minutes and 12 GB, and the run of this landing was killed for lack of memory while abc mapped `sn_tmx_dot`, with other flows running beside it. The best figure is the cut build's: +464 ps of setup slack at 2,220 ps after synthesis, with the array and lanes at full size |
-| Place and route | `make pnr` passes for csr only. cmd routes with no DRC but fails setup by 143 ps at WC on a path from port to port (`dma_ctl.wr_idle` to `op_spm.valid` through `sn_cmd_layer`), and dma fails by 296 ps after global route on `ctl.flush` to the write clients' ready outputs, because the unit SDC gives each side of a unit port half the cycle. Both are paths inside `sn_top`, which meets timing after synthesis, but the RTL will register them or the budgets will be taken from `sn_top`. rope's detailed route was killed twice for lack of memory on this 24 GiB machine, and ffn, nrm, rnd, wld, tmx, att, head and spm were not run |
+| Clock after layout | The 450 MHz figures are after synthesis only. A full `make synth` took 56 minutes, and an earlier run was killed for lack of memory when other flows ran beside it. The worst paths are in `sn_spm` (X bank read data) and `sn_tmx` (first adder level of the dot product). Timing after placement and routing exists only for the units in the next row |
+| Place and route | `make pnr` passes for csr only. cmd routes with no DRC but fails setup by 143 ps at WC on a path from port to port (`dma_ctl.wr_idle` to `op_spm.valid` through `sn_cmd_layer`), and dma fails by 296 ps after global route on `ctl.flush` to the write clients' ready outputs, because the unit SDC gives each side of a unit port half the cycle. Both are paths inside `sn_top`, which meets timing after synthesis. They need a register on the handshake or unit port budgets taken from `sn_top`. rope's detailed route was killed twice for lack of memory on this 24 GiB machine, and ffn, nrm, rnd, wld, tmx, att, head and spm were not run |
 | Netlist checks | Only the csr netlist has been through `make pnr-xcheck`. The synthesized full netlist has not run a top-level test |
 | RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
