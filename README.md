@@ -115,6 +115,10 @@ make lint test elab
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
 
+The `make perf` figures and the abort figure were taken before the last
+changes to status counting and spill issue. The abort tests still check the
+2,000-cycle bound on every run, and `make perf` was not repeated.
+
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
 full window the step runs about 30,000 cycles further above its byte time than
