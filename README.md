@@ -107,7 +107,7 @@ make lint test elab
 | Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,532 of 3,594), no exclusions | `make coverage` |
+| RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,516 of 3,578), no exclusions | `make coverage` |
 | RTL branches covered | 90% | 96.6% (1,741 of 1,803), no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 21 of 21 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
