@@ -603,6 +603,115 @@ With ``KV_EN`` set, a generation step whose window only grew by one token
 the same job. The result is bit-identical to recomputing the window, so the
 cache changes only time and traffic. The cache never outlives a job.
 
+Arithmetic
+----------
+
+Every value the engine computes follows the operator table of the INT-C16
+integer contract v1.1 (section "Representation and exact arithmetic"), with R
+the contract's signed round-to-nearest-even division and S its 20-bit
+saturation. The contract sizes its accumulators for the reference shape, so
+the engine derives every width again at the maximum shape. The widths below
+hold at every shape the descriptor checks accept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bound at the maximum shape
+     - Width
+   * - BitLinear dot of the down matrix
+     - 1376 x 127 = 174,752
+     - s19
+   * - ``a m alpha`` before the BitLinear division
+     - below 2^54.4
+     - s56
+   * - Sum of squares ``ΣX²`` of one row
+     - 512 x 2^38 = 2^47
+     - u48
+   * - RMS sum ``u``
+     - 2^46 + 4295
+     - u47
+   * - Root ``r``
+     - at most 2^23
+     - u24
+   * - Norm output ``Y``
+     - 185,385 in magnitude
+     - s20 (S never clamps)
+   * - Attention score sum ``t``
+     - 2^43
+     - s45
+   * - Softmax denominator ``b``
+     - 256 x 65536 = 2^24
+     - u25
+   * - Softmax numerator
+     - 2^43
+     - s44
+   * - Tied-head dot
+     - 512 x 127² = 8,258,048
+     - s24
+   * - Token ID in the argmax and the top-40 list
+     - 8191
+     - u13
+
+RMSNorm
+~~~~~~~
+
+The contract writes the RMS sum as ``u = 2 ΣX² + 4295`` for its reference
+width D = 128, where the 2 is 256/D and 4295 is 2^32 x 10^-6. The engine
+scales the sum by the width of the job:
+
+``u = R(256 ΣX², D) + 4295 = R(8 ΣX², H) + 4295``
+
+``r = floor(sqrt(u))``, by the contract's restoring root of 24 iterations
+
+``Y[i] = S(R(4 X[i] w[i], r))``
+
+At D = 128 this is exactly the contract's ``2 ΣX² + 4295``. R applies to the
+scaled sum alone and 4295 is added after it. The division is exact wherever H
+divides ``8 ΣX²``, and a tie can occur only at H = 16 with ``ΣX²`` odd. The
+rule covers every norm of a job: the one before attention, the one before the
+FFN and the final norm before the head.
+
+The general form is this block's reading of the contract, which writes only
+the D = 128 case. It is the reading under which the contract's 47-bit ``u`` and
+24-iteration root stay valid at every width, because ``u`` stays below 2^47,
+and it gives a constant row the same output at every D. A literal 2 at D = 512
+would halve the output of a constant row and take ``u`` to 2^48 + 4295.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - H
+     - ``u``
+     - ``r``
+   * - X = (6, 1, 1, 0, ...)
+     - 5
+     - R(304, 5) + 4295 = 4356
+     - 66
+   * - X = (11, 0, ...)
+     - 16
+     - R(968, 16) + 4295 = 4355
+     - 65
+   * - all zero
+     - any
+     - 4295
+     - 65
+   * - X = 4096 in every element
+     - any
+     - 2^32 + 4295
+     - 65,536
+
+The first two rows fix where R and 4295 sit. A floor in place of R would give
+4355 and ``r`` = 65 in the first, and rounding after adding 4295 would give 4356
+in the second. A constant row of 4096 with ``w`` = 16384 gives ``Y`` = 4096 at
+every D.
+
+The contract bounds the norm output by 131,072 because ``r`` is at least every
+``|X[i]|``. That holds up to H = 8 only. At H = 16 the largest output is
+185,385, reached by X = (5137, 0, ...) and ``|w|`` = 32768, where ``r`` = 3632.
+S still never clamps it.
+
 Faults
 ------
 
