@@ -52,6 +52,7 @@ rtl/ffn/sn_ffn.sv
 rtl/nrm/sn_nrm.sv
 rtl/nrm/sn_nrm_amax.sv
 rtl/nrm/sn_nrm_root.sv
+rtl/nrm/sn_nrm_scale.sv
 rtl/nrm/sn_nrm_sumsq.sv
 rtl/nrm/sn_nrm_wb.sv
 rtl/att/sn_att.sv

@@ -497,6 +497,7 @@ module sn_nrm
       .clk(clk),
       .rst_n(rst_n),
       .clear(flush),
+      .heads(job.job.heads),
       .in_valid(scan_beat && is_norm),
       .in_first(tag_out.first),
       .in_last(tag_out.last),

@@ -69,7 +69,16 @@ module sn_nrm_chk
     input logic [$clog2(CTX_DEPTH+1)-1:0] den_count,
     input logic [$clog2(CTX_DEPTH+1)-1:0] ctx_count,
     input logic zero_row,
-    input logic root_high
+    input logic root_top,
+
+    input logic [HEAD_W:0] heads,
+    input logic rms_in_valid,
+    input logic [SUMSQ_W-1:0] rms_in_sum,
+    input logic rms_busy,
+    input logic trial_valid,
+    input logic [RMS_SUM_W-1:0] trial,
+    input logic rms_out_valid,
+    input logic [RMS_SUM_W-1:0] rms_out
 );
 
   localparam int TALLY_W = 12;
@@ -234,12 +243,81 @@ module sn_nrm_chk
         code_wr_valid |-> (code_wr_code[lane] != 8'h80));
   end
 
-  // Corner values: an all-zero A8 row takes m = 1, and a root of 2^24 or more
+  // RMS sum of one row. The scan of the next row waits for the root, so we
+  // hold the sum of squares of the row in the divider here.
+  localparam longint EPSILON = 4295;
+  localparam longint RMS_LIMIT = 64'd1 << RMS_SUM_W;
+  localparam longint SUMSQ_PER_HEAD = 64'd1 << 43;
+
+  logic [SUMSQ_W-1:0] rms_sum;
+  longint scaled;
+  longint divisor;
+  longint trial_rest;
+  longint rounded;
+  longint rounded_rest;
+
+  always_ff @(posedge clk) begin
+    if (rms_in_valid) begin
+      rms_sum <= rms_in_sum;
+    end
+  end
+
+  assign divisor = longint'(heads);
+  assign scaled = longint'(rms_sum) << 3;
+  assign trial_rest = scaled - longint'(trial) * divisor;
+  assign rounded = longint'(rms_out) - EPSILON;
+  assign rounded_rest = scaled - rounded * divisor;
+
+  a_rms_one_row :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) rms_in_valid |-> !rms_busy);
+
+  a_rms_heads :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (rms_in_valid || rms_busy) |-> (heads != '0) && (heads <= (HEAD_W + 1)'(H_MAX)));
+
+  a_rms_heads_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (rms_in_valid || rms_busy) |-> $stable(
+      heads
+  ));
+
+  // D = 32 H squares of at most 2^38 each
+  a_sumsq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      rms_in_valid |-> (longint'(rms_in_sum) <= longint'(heads) * SUMSQ_PER_HEAD));
+
+  // 8 S / H + 1/2 below 2^47 - 4295 keeps u = R(8 S, H) + 4295 below 2^47
+  a_rms_below :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      rms_in_valid |-> ((longint'(rms_in_sum) << 4) + longint'(heads) <
+      2 * longint'(heads) * (RMS_LIMIT - EPSILON)));
+
+  // The trial quotient is at most two below floor(8 S / H)
+  a_rms_trial :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      trial_valid |-> (trial_rest >= 0) && (trial_rest < 3 * divisor));
+
+  // After correction and rounding, |8 S - q H| <= H / 2 with ties on even q
+  a_rms_rounded :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      rms_out_valid |-> (2 * rounded_rest <= divisor) && (-2 * rounded_rest <= divisor) &&
+      ((2 * rounded_rest != divisor && -2 * rounded_rest != divisor) || !rounded[0]));
+
+  // Corner values: an all-zero A8 row takes m = 1, a tie in R(8 S, 16) kept
+  // on an even quotient or rounded up from an odd one, and the largest root
   c_a8_zero_row :
   cover property (@(posedge clk) disable iff (!rst_n || flush) zero_row);
 
-  c_root_high :
-  cover property (@(posedge clk) disable iff (!rst_n || flush) root_high);
+  c_rms_tie_even :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      rms_out_valid && (heads == (HEAD_W + 1)'(16)) && rms_sum[0] && !rms_sum[1]);
+
+  c_rms_tie_odd :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      rms_out_valid && (heads == (HEAD_W + 1)'(16)) && rms_sum[0] && rms_sum[1]);
+
+  c_root_top :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) root_top);
 
 endmodule
 
@@ -305,5 +383,13 @@ bind sn_nrm sn_nrm_chk #(
     .den_count(den_count),
     .ctx_count(u_wb.ctx_count),
     .zero_row(u_scan_max.valid_q[1] && u_scan_max.last_q[1] && (u_scan_max.run_next == '0)),
-    .root_high(u_root.out_valid && u_root.out_root[sn_pkg::ROOT_W-1])
+    .root_top(u_root.out_valid && u_root.out_root[sn_pkg::ROOT_W-1]),
+    .heads(u_sumsq.u_scale.heads),
+    .rms_in_valid(u_sumsq.u_scale.in_valid),
+    .rms_in_sum(u_sumsq.u_scale.in_sum),
+    .rms_busy(|u_sumsq.u_scale.valid_q),
+    .trial_valid(u_sumsq.u_scale.valid_q[3]),
+    .trial(u_sumsq.u_scale.trial_q),
+    .rms_out_valid(u_sumsq.out_valid),
+    .rms_out(u_sumsq.out_sum)
 );

@@ -1,7 +1,4 @@
-// Pipelined restoring square root, one result bit per stage.
-// We run ROOT_W result bits over a 2 ROOT_W bit radicand, so the result is
-// floor(sqrt(u)) for every u the norm can produce, including u = 2^48 + 4295
-// where a 24-bit root would overflow.
+// Pipelined restoring square root, one result bit per stage, floor(sqrt(u))
 module sn_nrm_root
   import sn_pkg::*;
 (

@@ -1,10 +1,11 @@
-// Sum of squares of a row, eight values per beat, u = 2 sum + 4295
+// Sum of squares of a row, eight values per beat, then u = R(8 sum, H) + 4295
 module sn_nrm_sumsq
   import sn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic [HEAD_W:0] heads,
     input logic in_valid,
     input logic in_first,
     input logic in_last,
@@ -14,10 +15,9 @@ module sn_nrm_sumsq
 );
 
   localparam int SQ_W = 2 * ACT_W - 1;
-  localparam int ACC_W = RMS_SUM_W - 1;
+  localparam int ACC_W = SUMSQ_W;
   localparam int HALF = LANES / 2;
   localparam int QUARTER = LANES / 4;
-  localparam logic [RMS_SUM_W-1:0] EPSILON = RMS_SUM_W'(4295);
 
   // Flags travel with the data, one set per stage
   logic [4:0] valid_q;
@@ -37,11 +37,9 @@ module sn_nrm_sumsq
     if (!rst_n || clear) begin
       valid_q   <= '0;
       sum_valid <= 1'b0;
-      out_valid <= 1'b0;
     end else begin
       valid_q   <= {valid_q[3:0], in_valid};
       sum_valid <= valid_q[4] && last_q[4];
-      out_valid <= sum_valid;
     end
   end
 
@@ -88,8 +86,16 @@ module sn_nrm_sumsq
     end
   end
 
-  always_ff @(posedge clk) begin
-    out_sum <= {acc, 1'b0} + EPSILON;
-  end
+  // Division by H
+  sn_nrm_scale u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .heads(heads),
+      .in_valid(sum_valid),
+      .in_sum(acc),
+      .out_valid(out_valid),
+      .out_rms(out_sum)
+  );
 
 endmodule

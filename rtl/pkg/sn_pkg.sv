@@ -44,8 +44,9 @@ package sn_pkg;
   // Operator bounds at the maximum shape
   localparam int DOT_W = 19;  // BitLinear dot, |a| <= 1376*127 = 174752
   localparam int SCALE_PROD_W = 56;  // a*m*alpha < 2^54.4
-  localparam int RMS_SUM_W = 49;  // u <= 2*512*2^38 + 4295
-  localparam int ROOT_W = 25;  // r <= 2^24
+  localparam int SUMSQ_W = 48;  // sum of squares <= 512*2^38 = 2^47
+  localparam int RMS_SUM_W = 47;  // u = R(8*sum, H) + 4295 <= 2^46 + 4295
+  localparam int ROOT_W = 24;  // r <= 2^23
   localparam int NORM_NUM_W = 38;  // |4*X*w| <= 2^36
   localparam int SCORE_ACC_W = 45;  // |t| <= 32*2^19*2^19 = 2^43
   localparam int SCORE_W = 32;  // score, signed Q12

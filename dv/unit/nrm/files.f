@@ -17,6 +17,7 @@ rtl/macro_models/fakeram7_64x256.sv
 rtl/macro_models/fakeram7_256x256.sv
 rtl/rnd/sn_rnd_pow2.sv
 rtl/rnd/sn_rnd_div127.sv
+rtl/nrm/sn_nrm_scale.sv
 rtl/nrm/sn_nrm_sumsq.sv
 rtl/nrm/sn_nrm_root.sv
 rtl/nrm/sn_nrm_amax.sv
