@@ -6,9 +6,14 @@ module tb_nrm;
 
   logic clk;
   logic rst_n;
-  int   ready_pct;
-  int   ops_run;
+  int ready_pct;
+  int ops_run;
   logic lenient;
+
+  // RMS sum and root of every norm row, in row order
+  longint rms_expected[$];
+  longint root_expected[$];
+  int root_checks = 0;
 
   sn_job_if job ();
   sn_op_if op ();
@@ -67,6 +72,27 @@ module tb_nrm;
     return word;
   endfunction
 
+  // RMS sums and roots as they leave sn_nrm_sumsq and sn_nrm_root
+  always @(posedge clk) begin
+    if (rst_n && !lenient && !job.flush) begin
+      if (dut.u_sumsq.out_valid) begin
+        if (rms_expected.size() == 0) $fatal(1, "unexpected RMS sum %0d", dut.u_sumsq.out_sum);
+        if (longint'(dut.u_sumsq.out_sum) != rms_expected[0]) begin
+          $fatal(1, "RMS sum %0d, want %0d", dut.u_sumsq.out_sum, rms_expected[0]);
+        end
+        void'(rms_expected.pop_front());
+      end
+      if (dut.u_root.out_valid) begin
+        if (root_expected.size() == 0) $fatal(1, "unexpected root %0d", dut.u_root.out_root);
+        if (longint'(dut.u_root.out_root) != root_expected[0]) begin
+          $fatal(1, "root %0d, want %0d", dut.u_root.out_root, root_expected[0]);
+        end
+        void'(root_expected.pop_front());
+        root_checks++;
+      end
+    end
+  end
+
   `include "sn_tb_op_tasks.sv"
   `include "sn_tb_seed.sv"
 
@@ -78,6 +104,10 @@ module tb_nrm;
     repeat (4) @(posedge clk);
     if (u_spm.outstanding() != 0) begin
       $fatal(1, "%0d expected writes missing after done", u_spm.outstanding());
+    end
+    if (rms_expected.size() != 0 || root_expected.size() != 0) begin
+      $fatal(1, "%0d RMS sums and %0d roots missing after done", rms_expected.size(),
+             root_expected.size());
     end
     ops_run++;
     $display("op %0d kind %0d count %0d done in %0d cycles", ops_run, req.kind, req.count, cycles);
@@ -95,6 +125,8 @@ module tb_nrm;
     int f;
     int g;
     int cycles;
+    longint rms;
+    longint root;
     op_t req;
     job_t shape;
 
@@ -149,6 +181,11 @@ module tb_nrm;
           void'($fscanf(fd, "%d %d %d", a, b, c));
           u_spm.load(a, b, c, read_word(fd));
         end
+        "U": begin
+          void'($fscanf(fd, "%d %d", rms, root));
+          rms_expected.push_back(rms);
+          root_expected.push_back(root);
+        end
         "H": begin
           void'($fscanf(fd, "%d %d", a, b));
           u_spm.expect_h(a, b, read_word(fd));
@@ -190,8 +227,9 @@ module tb_nrm;
       endcase
     end
 
-    if (ops_run == 0 || u_spm.checks == 0) $fatal(1, "nothing was checked");
-    $display("%0d operations, %0d writes checked", ops_run, u_spm.checks);
+    if (ops_run == 0 || u_spm.checks == 0 || root_checks == 0) $fatal(1, "nothing was checked");
+    $display("%0d operations, %0d writes and %0d roots checked", ops_run, u_spm.checks,
+             root_checks);
     $display("TEST PASSED");
     $finish;
   end
