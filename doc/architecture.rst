@@ -251,20 +251,54 @@ more densely than values.
 Vector path
 -----------
 
-``sn_nrm`` runs norms and A8 passes. A norm reads the X row once for the sum
-of squares ``u = 2 ΣX² + 4295``, takes ``r = floor(sqrt(u))`` with a 25-bit
-pipelined restoring root, reads the row again and sends ``4 X w`` with divisor
-``r`` through the vector divider into the H buffer while it tracks the
-maximum. An A8 pass reads the vector once for its maximum ``m`` and again to
-send ``127 X`` with divisor ``m``, writing the codes and ``m``. The vector
-divider in ``sn_rnd`` takes one divisor per vector, forms its reciprocal once
-and corrects each quotient and remainder before rounding, eight values per
-cycle. ``sn_att`` uses the same divider for ``S(R(a, b))``.
+``sn_nrm`` runs norms and A8 passes. A norm reads the X row once for its sum
+of squares ``S``, which is exact in 48 bits. From it we form the RMS sum
+``u = R(8 S, H) + 4295``, take ``r = floor(sqrt(u))`` with a 24-stage
+pipelined restoring root, read the row again and send ``4 X w`` with divisor
+``r`` through the vector divider into the H buffer while we track the maximum.
+An A8 pass reads the vector once for its maximum ``m`` and again to send
+``127 X`` with divisor ``m``, writing the codes and ``m``. The vector divider
+in ``sn_rnd`` takes one divisor per vector, forms its reciprocal once and
+corrects each quotient and remainder before rounding, eight values per cycle.
+``sn_att`` uses the same divider for ``S(R(a, b))``.
 
-The contract names a 24-iteration restoring root, which is exact only for
-``u < 2^48``. At D = 512 a row of residuals at -524288 gives ``u = 2^48 + 4295``.
-We keep the definition ``r = floor(sqrt(u))`` and run the root for 25 result
-bits, which agrees with every 24-iteration form wherever ``u < 2^48``.
+Division by H
+~~~~~~~~~~~~~
+
+H is fixed for a job, so ``sn_nrm_scale`` takes its reciprocal
+``Y = floor((2^50 - 1) / H)`` from a constant table of 16 entries instead of
+computing one. The division runs once per row in six pipeline stages, after
+the sum of squares and before the root.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Twelve 16x16 products of the three digits of ``S`` and the four of ``Y``
+   * - 2
+     - One row ``S y_j`` per digit of ``Y``, one 48-bit add each
+   * - 3, 4
+     - The four rows at their weights, each cut below bit 45, summed in two
+       levels, giving the trial quotient ``q0`` as the sum over 4
+   * - 5
+     - Remainder ``8 S - q0 H`` from six low bits, correction by 0, 1 or 2,
+       round to nearest even
+   * - 6
+     - Add the correction, the rounding step and 4295
+
+``S Y / 2^47`` is at most 1 below ``8 S / H`` because ``8 S <= 2^50``, and the
+four cuts lose less than one more, so ``q0`` is ``floor(8 S / H)`` less 0, 1
+or 2. The remainder is then below ``3 H <= 48``, so its low six bits are exact
+and no wide multiply of ``q0`` by H is needed. For example, at H = 16 and
+``S = 387`` the true quotient is 193 with remainder 8, a tie on an odd
+quotient, so ``u = 194 + 4295 = 4489`` and ``r = 67``.
+
+The root of a row is ready 36 cycles after its last beat returns from the
+scratchpad (6 for the sum of squares, 6 for the division, 24 for the root).
+The scan of the next row waits for that root, so the division adds a few
+cycles per row and none per value.
 
 Attention
 ---------

@@ -157,7 +157,12 @@ both. ``make coverage`` runs the default seed only.
        negative gates, Q pass-through
    * - ``nrm``
      - sn_nrm
-     - Random rows, the row at u = 2^48 + 4295, an all-zero row, A8 over A and F
+     - Random rows at every H from 1 to 16, a row of 4096 at D = 32, 96,
+       128, 160 and 512, ties of ``R(8 S, 16)`` on even and odd quotients,
+       rows of -524288 and +524287 at D = 512, an all-zero row, the rows of
+       the specification that place R and 4295, the largest output, A8 over
+       A and F, flushes. ``u`` and ``r`` of every norm row are compared with
+       the model as well as the outputs
    * - ``head``
      - sn_head
      - Embedding, logits and argmax at V = 192 and 8192, the head dot at its
@@ -189,9 +194,10 @@ fails below 90% of lines or branches, on an exclusion without a reason in
 ``dv/coverage/cover_points.txt`` that was never hit. The cover points are
 ``cover property`` statements in the bound checkers for the corner cases of
 the requirements: an argmax tie, j of 1024 and beyond, a clamped
-dequantization, residuals saturating both ways, an all-zero A8 row, a root at
-2^24, a 4 KiB split, an odd accumulator block, a clipped panel, code 3, spill,
-fill, a flush in mid-operation, DECERR and SLVERR.
+dequantization, residuals saturating both ways, an all-zero A8 row, ties of
+the RMS sum at H = 16 on even and odd quotients, the largest root, a 4 KiB
+split, an odd accumulator block, a clipped panel, code 3, spill, fill, a flush
+in mid-operation, DECERR and SLVERR.
 
 Verilator 5.052 records no hits on case items inside functions that are
 evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
