@@ -69,8 +69,8 @@ def S_array(n):
 
 
 def isqrt(u):
-    # The restoring root with 24 iterations gives the same r wherever
-    # u < 2^48. We take floor(sqrt(u)) for every u, also up to 2^48 + 4295.
+    # The 24-iteration restoring root equals floor(sqrt(u)) for every u below
+    # 2^48, and the scaled RMS sum stays below 2^47 at every width.
     return math.isqrt(u)
 
 
@@ -102,11 +102,18 @@ def bitlinear(q, m, weights, alpha):
 
 # RMSNorm
 
+def rms_sum(x):
+    """RMS sum u of every row of x [rows, D], with the squares scaled by 256/D."""
+    x = np.asarray(x, dtype=np.int64)
+    heads = x.shape[1] // HEAD_DIM
+    # sum of at most 512 squares is at most 2^47, and u stays below 2^47
+    sums = (x * x).sum(axis=1)
+    return [R(8 * int(total), heads) + RMS_EPSILON for total in sums]
+
+
 def rmsnorm(x, weight):
     x = np.asarray(x, dtype=np.int64)
-    # sum of 512 squares below 2^48, exact in int64
-    u = 2 * (x * x).sum(axis=1) + RMS_EPSILON
-    r = np.array([max(1, isqrt(int(v))) for v in u], dtype=np.int64)
+    r = np.array([max(1, isqrt(u)) for u in rms_sum(x)], dtype=np.int64)
     # |4 x w| <= 4 * 2^19 * 2^15 = 2^36
     return S_array(R_array(4 * x * weight[None, :], r[:, None]))
 

@@ -1,6 +1,5 @@
 # Plain Python-int forward pass, one scalar at a time, to cross-check the model
 
-import math
 import struct
 
 from sn_model.contract import R, S
@@ -80,9 +79,24 @@ def bitlinear(codes, m, matrix, alpha):
     return out
 
 
+def restoring_root(u):
+    root = 0
+    rest = u
+    for bit in range(23, -1, -1):
+        trial = (root << (bit + 1)) + (1 << (2 * bit))
+        if rest >= trial:
+            rest -= trial
+            root |= 1 << bit
+    return root
+
+
+def rms_root(x):
+    u = R(256 * sum(v * v for v in x), len(x)) + 4295
+    return u, restoring_root(u)
+
+
 def rmsnorm(x, weight):
-    u = 2 * sum(v * v for v in x) + 4295
-    r = math.isqrt(u)
+    _, r = rms_root(x)
     return [S(R(4 * v * w, max(1, r))) for v, w in zip(x, weight)]
 
 

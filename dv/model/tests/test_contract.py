@@ -63,23 +63,6 @@ def test_saturation_bounds():
     assert list(c.residual([524287, -524288, 100], [1, -1, -200])) == [524287, -524288, -100]
 
 
-def test_root_past_two_to_48():
-    u = 2 * 512 * (524288 ** 2) + 4295
-    assert u == (1 << 48) + 4295
-    assert c.isqrt(u) == 1 << 24
-    assert c.isqrt((1 << 48) - 1) == (1 << 24) - 1
-    assert c.isqrt(4295) == 65
-
-
-def test_rmsnorm_at_largest_sum():
-    # r = 2^24 gives -w/8, while 2^24 - 1 would round the ties differently
-    x = np.full((1, 512), -524288)
-    weight = np.array([4, 12, 20, -4] + [16] * 508)
-    out = c.rmsnorm(x, weight)[0]
-    assert list(out[:4]) == [0, -2, -2, 0]
-    assert c.R(-(1 << 21) * 4, (1 << 24) - 1) == -1
-
-
 def test_a8_zero_vector_and_extremes():
     q, m = c.a8(np.zeros((1, 32), dtype=np.int64))
     assert m[0] == 1 and not q.any()
