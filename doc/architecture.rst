@@ -280,8 +280,9 @@ the sum of squares and before the root.
    * - 2
      - One row ``S y_j`` per digit of ``Y``, one 48-bit add each
    * - 3, 4
-     - The four rows at their weights, each cut below bit 45, summed in two
-       levels, giving the trial quotient ``q0`` as the sum over 4
+     - Each row shifted to its weight and cut below bit 45 of the product,
+       then summed in two levels. The sum shifted right by two is the trial
+       quotient ``q0``
    * - 5
      - Remainder ``8 S - q0 H`` from six low bits, correction by 0, 1 or 2,
        round to nearest even
