@@ -101,16 +101,23 @@ mutants:
 
 SBY ?= sby
 FORMAL_OUT_W := 20 8
+FORMAL_JOBS ?= 4
+FORMAL_TIME_LIMIT ?= 900
+FORMAL_RUN := SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) \
+  --time-limit $(FORMAL_TIME_LIMIT)
 
-.PHONY: formal formal-prove formal-sim
+.PHONY: formal formal-prove formal-planted formal-sim
 
-# Formal: the vector divider core against a restoring divider at 12-bit widths,
-# then the same comparison in simulation over every 12-bit operand pair
-formal: formal-prove formal-sim
+# Formal: every task of every dv/formal/*.sby must pass, every planted bug in
+# dv/formal/planted.tsv must make its task fail, and the divider comparison
+# also runs in simulation over every 12-bit operand pair
+formal: formal-prove formal-planted formal-sim
 
 formal-prove:
-	@mkdir -p $(BUILD)/formal
-	$(SBY) -f --prefix $(BUILD)/formal/div_equiv dv/formal/div_equiv.sby
+	$(FORMAL_RUN) prove
+
+formal-planted:
+	$(FORMAL_RUN) planted
 
 formal-sim:
 	@set -e; for width in $(FORMAL_OUT_W); do \

@@ -28,6 +28,41 @@ module sn_fifo_chk #(
       out_data
   )));
 
+  // Reference queue of the words held
+  logic [WIDTH-1:0] held_words[$];
+  logic [WIDTH-1:0] expect_data;
+  int held_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held_words.delete();
+    end else begin
+      if (out_valid && out_ready && held_words.size() != 0) begin
+        void'(held_words.pop_front());
+      end
+      if (in_valid && in_ready) begin
+        held_words.push_back(in_data);
+      end
+    end
+  end
+
+  always_comb begin
+    held_count  = held_words.size();
+    expect_data = (held_count != 0) ? held_words[0] : '0;
+  end
+
+  // Every word leaves once, in push order, and no push is taken when full
+  a_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid && out_ready) |-> (held_count != 0) && (out_data == expect_data));
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_valid && in_ready) |-> (held_count < DEPTH));
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (held_count != 0));
+
 endmodule
 
 bind sn_fifo sn_fifo_chk #(

@@ -1,5 +1,6 @@
 // Assertions for sn_spm: request ranges, fixed response latency,
-// write-then-read ordering on the vector regions and the fill's write port
+// write-then-read ordering on the vector regions, the fill's write port and
+// the spill's ownership of the K/V arrays
 module sn_spm_chk #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
@@ -11,6 +12,12 @@ module sn_spm_chk #(
     input logic clk,
     input logic rst_n,
     input logic flush,
+
+    input logic op_valid,
+    input logic op_ready,
+    input sn_pkg::op_t op_request,
+    input logic op_done,
+    input logic [sn_pkg::HEAD_W:0] heads,
 
     input logic [READERS-1:0] rd_fire,
     input logic [READERS-1:0][2:0] rd_target,
@@ -191,10 +198,129 @@ module sn_spm_chk #(
         (rsp_data[port] == expect_data[port][LATENCY-1]));
   end
 
+  // Spill ownership. From its take until its last bank read is answered, a
+  // spill owns the K/V arrays: no fill write, no F store write and no K/V
+  // store into its rows.
+  localparam int SPILL_READER = 6;
+  localparam logic [2:0] TARGET_KV = 3'd4;
+  localparam int READS_W = 12;
+
+  logic op_take;
+  logic spill_open;
+  logic fill_open;
+  logic [POS_W-1:0] spill_first;
+  logic [BCOUNT_W-1:0] spill_rows;
+  logic [READS_W-1:0] spill_reads;
+  logic [READS_W-1:0] reads_left;
+  logic [1:0] answers_left;
+  logic spill_owned;
+  logic f_store_valid;
+  logic f_store_fire;
+  logic kv_valid_owned;
+  logic kv_fire_owned;
+  logic read_owned;
+
+  function automatic logic in_rows(input logic [POS_W-1:0] row, input logic [POS_W-1:0] first,
+                                   input logic [BCOUNT_W-1:0] count);
+    return (int'(row) >= int'(first)) && (int'(row) < int'(first) + int'(count));
+  endfunction
+
+  assign op_take = op_valid && op_ready;
+
+  // Bank reads of a spill: two beats of K codes and two of V codes per head
+  // and row
+  assign spill_reads = READS_W'(op_request.count) * (READS_W'(heads) << 2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      spill_open   <= 1'b0;
+      fill_open    <= 1'b0;
+      reads_left   <= '0;
+      answers_left <= '0;
+    end else begin
+      if (op_take) begin
+        spill_open  <= (op_request.kind == OP_SPILL);
+        fill_open   <= (op_request.kind == OP_FILL);
+        spill_first <= op_request.row;
+        spill_rows  <= op_request.count;
+      end else if (op_done) begin
+        spill_open <= 1'b0;
+        fill_open  <= 1'b0;
+      end
+      if (op_take && op_request.kind == OP_SPILL) begin
+        reads_left <= spill_reads;
+      end else if (rd_fire[SPILL_READER] && reads_left != '0) begin
+        reads_left <= reads_left - 1'b1;
+      end
+      answers_left <= answers_left + 2'(rd_fire[SPILL_READER]) - 2'(rsp_valid[SPILL_READER]);
+    end
+  end
+
+  always_comb begin
+    f_store_valid = wr_valid[CODE_WRITER] && (wr_target[CODE_WRITER] == TARGET_KV);
+    f_store_fire  = wr_fire[CODE_WRITER] && (wr_target[CODE_WRITER] == TARGET_KV);
+    for (int port = 0; port < VEC_WRITERS; port++) begin
+      f_store_valid = f_store_valid || (wr_valid[port] && (wr_target[port] == TARGET_KV));
+      f_store_fire  = f_store_fire || (wr_fire[port] && (wr_target[port] == TARGET_KV));
+    end
+  end
+
+  assign spill_owned = (reads_left != '0) || (answers_left != '0);
+  assign kv_valid_owned = wr_valid[KV_WRITER] && in_rows(
+      wr_row[KV_WRITER], spill_first, spill_rows
+  );
+  assign kv_fire_owned = wr_fire[KV_WRITER] && in_rows(wr_row[KV_WRITER], spill_first, spill_rows);
+  assign read_owned = spill_open && (reads_left != '0) && in_rows(
+      rd_row[SPILL_READER], spill_first, spill_rows
+  );
+
+  a_spill_fill_excluded :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_owned |-> !wr_fire[FILL_WRITER]);
+
+  a_spill_f_store_excluded :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_owned |-> !f_store_fire);
+
+  a_spill_kv_store_excluded :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_owned |-> !kv_fire_owned);
+
+  a_spill_done_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) (op_done && spill_open) |-> !spill_owned);
+
+  a_spill_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire[SPILL_READER] |-> read_owned);
+
+  // Client rules the formal proof of the above assumes, kept by sn_cmd
+  a_client_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !spill_open && !fill_open);
+
+  a_client_op_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid |-> (op_request.kind == OP_SPILL || op_request.kind == OP_FILL) &&
+      (op_request.count != '0) && (int'(op_request.row) + int'(op_request.count) <= C_CAP) &&
+      (heads != '0) && (int'(heads) <= H_CAP));
+
+  a_client_heads_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (spill_open || fill_open) |-> $stable(
+      heads
+  ));
+
+  a_client_f_store :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_open |-> !f_store_valid);
+
+  a_client_kv_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_open |-> !kv_valid_owned);
+
 endmodule
 
 bind sn_spm sn_spm_chk #(
     .C_CAP(C_CAP),
     .H_CAP(H_CAP),
     .F_CAP(F_CAP)
-) u_sn_spm_chk (.*);
+) u_sn_spm_chk (
+    .op_valid(op.valid),
+    .op_ready(op.ready),
+    .op_request(op.op),
+    .op_done(op.done),
+    .heads(job.job.heads),
+    .*
+);
