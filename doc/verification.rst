@@ -211,6 +211,108 @@ one lane, because the lanes are identical copies that share only the
 per-vector divisor state. The same comparison runs in Verilator over every
 12-bit numerator and every divisor from 1 to 4095 on all eight lanes.
 
+The FIFO proof (``dv/formal/fifo.sby``) runs ``sn_fifo`` with free inputs on
+both sides and tracks two words that the solver picks by their push index,
+the i-th and the j-th push after reset or flush with i < j. The i-th pop must
+carry the i-th word with its data, and the j-th pop must carry the j-th word
+after the i-th has left. Because every pair of indices is covered, no word is
+lost, duplicated or reordered, whatever the data. The same harness checks that
+no push is taken while the FIFO is full, counted from the handshakes alone.
+We prove it at depth 4, where the pointers wrap, and at depth 3, where they
+wrap below a power of two. The tracker sits inside the FIFO through a bind so
+that its induction invariants can name the pointers and the storage.
+
+The spill proof (``dv/formal/spill.sby``) covers finding 1 of the design
+review. From the take of a spill until its last bank read has been answered,
+the spill owns the K/V arrays, so the following must not happen:
+
+- a fill write to the K/V array,
+- an F store write (a vector write to region F or a code write to the F codes),
+- a K/V store into one of the spill's rows,
+- a done for the spill.
+
+The harness counts the spill's reads on its own (four per head and row) and
+also checks that every spill read falls inside the open spill and its rows.
+``sn_spm`` runs with the cut parameters (C_CAP = 32, H_CAP = 4, F_CAP = 336)
+and every client interface is a free input. The three storage blocks
+(``sn_spm_vec``, ``sn_spm_code`` and ``sn_spm_kv``) are cut out, so their data
+and ``room`` outputs are free in every cycle. This covers any behaviour of
+the banks, and the arbitration, response pipeline, spill, fill and output FIFO
+are used as built. The clients follow the rules that ``sn_cmd`` keeps: one
+operation at a time from take to done, a spill or fill of 1 to C_CAP rows
+that fit the bank, a head count from 1 to H_CAP that holds still while an
+operation is open, and no F store write or K/V store into the spill's rows
+while the spill is open. The proof therefore shows that ``sn_spm`` raises done
+only after the bank has answered every read, and that its own fill cannot
+overlap a spill. Note that the rows rule is narrower than the review's
+wording, because ``sn_cmd`` lets the K/V stores of the next 64-row block start
+while the previous block's spill is pending. Those rows never overlap.
+
+Every formal property also runs as a concurrent assertion in simulation. The
+FIFO checker keeps a reference queue of the words held, and ``sn_spm_chk``
+carries the ownership properties together with the client rules above, so
+every test that contains ``sn_spm`` also checks that its clients keep them.
+
+``dv/formal/run.py prove`` runs every task of every ``dv/formal/*.sby`` file
+in parallel with a time limit per task, and any outcome other than PASS fails
+the run. ``dv/formal/run.py planted`` runs the deliberate test bugs of
+``dv/formal/planted.tsv``. Each row is applied to a copy of ``rtl`` and
+``dv``, and it passes only if its task ends FAIL with a counterexample. The
+bounded tasks leave out the induction invariants (``NO_INVARIANTS``), so a
+planted bug shows up on the properties themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Mode
+     - Depth
+     - Result as run
+   * - ``sn_fifo``: the i-th and j-th pops carry the i-th and j-th pushed
+       words in order, no push is taken when full, ``out_valid`` exactly
+       when a word is held (DEPTH 4 and 3, WIDTH 3)
+     - ``fifo_formal.sv``, ``fifo_track.sv``
+     - k-induction (``prove_d4``, ``prove_d3``), bounded (``bmc_d3``), cover
+     - induction at 12, bounded 16, cover 16
+     - PASS on all four tasks
+   * - ``sn_spm``: no fill write, F store write or K/V store into the
+       spill's rows while a spill read is pending, no spill done before its
+       last read is answered, spill reads only inside the open spill (cut
+       parameters)
+     - ``spill_formal.sv``, ``spill_track.sv``, ``spill_out_track.sv``
+     - k-induction (``prove``), bounded (``bmc``), cover
+     - induction at 3, bounded 12, cover 24
+     - PASS on all three tasks
+
+The planted bugs below are deliberate test bugs, applied to a copy of the
+tree and never present in the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Task
+     - Bug
+     - Result as run
+   * - ``fifo-1``
+     - ``fifo`` ``prove_d4``
+     - ``in_ready`` held high, so a push is taken when full
+     - FAIL, ``a_no_push_full`` at step 6
+   * - ``fifo-2``
+     - ``fifo`` ``bmc_d3``
+     - The pointers wrap at a power of two instead of at DEPTH
+     - FAIL, ``a_first_pop`` at step 6
+   * - ``spill-1``
+     - ``spill`` ``bmc``
+     - The spill ends when its last beat is issued, with bank reads still in
+       flight
+     - FAIL, ``a_done_after_reads`` at step 10
+   * - ``spill-2``
+     - ``spill`` ``bmc``
+     - Fill writes follow cache data in any state, also during a spill
+     - FAIL, ``a_fill_excluded`` at step 3
+
 Performance
 -----------
 
