@@ -59,8 +59,12 @@ def run_task(cwd, sby_file, task, prefix, limit):
     start = time.monotonic()
     timed_out = False
     with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+        try:
+            process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except OSError as error:
+            out.write(f"cannot start {SBY}: {error}\n")
+            return "ERROR", False, 0.0, workdir
         try:
             returncode = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
