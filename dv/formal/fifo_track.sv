@@ -75,7 +75,8 @@ module fifo_track #(
   logic [INDEX_W-1:0] first_index;
   logic [INDEX_W-1:0] second_index;
 
-  // The indices are free inputs of the formal top, held for the whole run
+  // The indices come from free inputs of the formal top, held for the whole
+  // run, because read_slang drops the anyconst attribute.
   logic [INDEX_W-1:0] first_index_prev;
   logic [INDEX_W-1:0] second_index_prev;
 
