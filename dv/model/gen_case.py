@@ -9,7 +9,8 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from sn_model.case import ABORT_BOUND, CaseSpec, JobSpec, build_case  # noqa: E402
-from sn_model.image import MATRIX_INDEX, MAXIMUM, REFERENCE, ImageOptions, Shape  # noqa: E402
+from sn_model.image import (MATRIX_INDEX, MAXIMUM, REFERENCE, FixedRow, ImageOptions,  # noqa: E402
+                            Shape)
 from sn_model.jobs import CUT_BUILD, FULL_BUILD  # noqa: E402
 
 
@@ -34,6 +35,24 @@ def parse_bad_trit(text):
     return (int(layer), matrix, int(row), int(column))
 
 
+def parse_row(text):
+    values = [v for v in text.split(",") if v]
+    fill = 0
+    if values and values[-1].endswith("*"):
+        fill = int(values.pop()[:-1], 0)
+    return FixedRow(tuple(int(v, 0) for v in values), fill)
+
+
+def parse_embed_row(text):
+    token, scale, codes = text.split(":")
+    return (int(token, 0), int(scale, 0), parse_row(codes))
+
+
+def parse_norm_row(text):
+    index, weights = text.split(":")
+    return (None if index == "all" else int(index), parse_row(weights))
+
+
 def parse_pairs(items, key_type=str):
     pairs = {}
     for item in items or []:
@@ -43,7 +62,10 @@ def parse_pairs(items, key_type=str):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write one testbench case directory.")
+    parser = argparse.ArgumentParser(
+        description="Write one testbench case directory.",
+        epilog="CODES and WEIGHTS are comma separated. A last value written V* fills the rest "
+               "of the row, which is zero otherwise.")
     parser.add_argument("name")
     parser.add_argument("--out", help="case directory, build/cases/NAME by default")
     parser.add_argument("--shape", type=parse_shape, default=REFERENCE)
@@ -67,6 +89,10 @@ def main():
     parser.add_argument("--override", action="append", help="descriptor field=value, repeatable")
     parser.add_argument("--unused-bits", type=lambda v: int(v, 0), default=0)
     parser.add_argument("--container-junk", action="store_true")
+    parser.add_argument("--embed-row", type=parse_embed_row, action="append", default=[],
+                        help="TOKEN:SCALE:CODES, E8 codes of one token, repeatable")
+    parser.add_argument("--norm-row", type=parse_norm_row, action="append", default=[],
+                        help="NORM:WEIGHTS with NORM 0..2L or all, repeatable")
     parser.add_argument("--reg-checks", action="store_true")
     parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
     parser.add_argument("--axi-error", choices=("slverr", "decerr"),
@@ -93,7 +119,8 @@ def main():
     case = CaseSpec(
         name=args.name, shape=args.shape, jobs=jobs,
         image=ImageOptions(seed=args.seed, profile=args.profile, bad_trit=args.bad_trit,
-                           container_junk=args.container_junk),
+                           container_junk=args.container_junk,
+                           embed_rows=tuple(args.embed_row), norm_rows=tuple(args.norm_row)),
         capacity=FULL_BUILD if args.build == "full" else CUT_BUILD,
         ring_size=args.ring_size, doorbell=args.doorbell, skew=args.skew,
         unused_bits=args.unused_bits, reg_checks=args.reg_checks,

@@ -217,6 +217,20 @@ class ImageOptions:
     profile: str = "normal"
     bad_trit: tuple = None          # (layer, matrix, row, column) given code 3
     container_junk: bool = False    # random bits above each container field
+    embed_rows: tuple = ()          # (token, scale, FixedRow) placed over the random ones
+    norm_rows: tuple = ()           # (norm index or None for all, FixedRow)
+
+
+@dataclass(frozen=True)
+class FixedRow:
+    """Leading values of a row, with fill in every position after them."""
+    lead: tuple = ()
+    fill: int = 0
+
+    def expand(self, width):
+        if len(self.lead) > width:
+            raise ValueError(f"{len(self.lead)} values do not fit a row of {width}")
+        return list(self.lead) + [self.fill] * (width - len(self.lead))
 
 
 def _codes_normal(rng, count):
@@ -274,6 +288,29 @@ def random_fields(shape, options):
         scale[1::2] = scale[0::2]
     else:
         raise ValueError(f"unknown profile {options.profile}")
+
+    # fixed rows over the random draw
+    for token, row_scale, row in options.embed_rows:
+        if not 0 <= token < V:
+            raise ValueError(f"token {token} outside the vocabulary")
+        if not 0 <= row_scale < 1 << SCALE_BITS:
+            raise ValueError(f"scale {row_scale} outside 18 bits")
+        row_codes = row.expand(D)
+        if min(row_codes) < -127 or max(row_codes) > 127:
+            raise ValueError("E8 codes lie in -127..127")
+        embedding[token] = row_codes
+        scale[token] = row_scale
+
+    for index, row in options.norm_rows:
+        weights = row.expand(D)
+        if min(weights) < -32768 or max(weights) > 32767:
+            raise ValueError("norm weights are signed 16 bits")
+        if index is None:
+            norm[:] = weights
+        elif 0 <= index <= 2 * L:
+            norm[index] = weights
+        else:
+            raise ValueError(f"norm {index} outside 0..{2 * L}")
 
     if options.bad_trit is not None:
         codes[shape.trit_index(*options.bad_trit)] = 3

@@ -3,8 +3,10 @@ import math
 import numpy as np
 import pytest
 
-from sn_model.image import (MAXIMUM, REFERENCE, ImageOptions, Shape, build_image, exp_table,
-                            layout, rope_tables, sigmoid_table)
+import gen_case
+from sn_model.contract import embed
+from sn_model.image import (MAXIMUM, REFERENCE, FixedRow, ImageOptions, Shape, build_image,
+                            exp_table, layout, rope_tables, sigmoid_table)
 from sn_model.model import Trace, forward, load_model
 
 
@@ -84,3 +86,36 @@ def test_stress_profile_reaches_corners():
 
     # odd rows copy the even ones, so the best logit always appears twice
     assert all((row == row.max()).sum() >= 2 for row in logits)
+
+
+def test_fixed_rows_reach_the_model():
+    shape = Shape(2, 5, 48, 68, 4, 4)
+    options = ImageOptions(
+        seed=3, profile="stress",
+        embed_rows=(gen_case.parse_embed_row("3:132104:127*"),
+                    gen_case.parse_embed_row("7:4096:6,1,1"),
+                    gen_case.parse_embed_row("8:165680:-127")),
+        norm_rows=(gen_case.parse_norm_row("all:100*"),
+                   gen_case.parse_norm_row("0:1,2,-32768*")))
+    model = load_model(build_image(shape, options), shape)
+
+    x = embed(np.array([3, 7, 8]), model.embedding, model.scale)
+    assert x[0].tolist() == [4096] * 160
+    assert x[1].tolist() == [6, 1, 1] + [0] * 157
+    assert x[2].tolist() == [-5137] + [0] * 159
+    assert model.norm[0].tolist() == [1, 2] + [-32768] * 158
+    for index in range(1, 5):
+        assert model.norm[index].tolist() == [100] * 160
+
+
+def test_fixed_rows_out_of_range():
+    shape = Shape(1, 1, 16, 64, 2, 2)
+    assert gen_case.parse_row("5,-3,0x10*") == FixedRow((5, -3), 16)
+    for options in (ImageOptions(embed_rows=((64, 4096, FixedRow()),)),
+                    ImageOptions(embed_rows=((0, 1 << 18, FixedRow()),)),
+                    ImageOptions(embed_rows=((0, 4096, FixedRow((), -128)),)),
+                    ImageOptions(embed_rows=((0, 4096, FixedRow((1,) * 33)),)),
+                    ImageOptions(norm_rows=((3, FixedRow()),)),
+                    ImageOptions(norm_rows=((0, FixedRow((), 32768)),))):
+        with pytest.raises(ValueError):
+            build_image(shape, options)
