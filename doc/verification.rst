@@ -30,6 +30,69 @@ of the reference shape (283,804 bytes and the contract's offsets), the tables,
 the window rules, and a second, scalar model that agrees with the vectorized
 one bit for bit.
 
+RMSNorm scales the sum of squares to the width of the job, as the interface
+specification gives it under Arithmetic, RMSNorm. The model computes
+``u = R(8 ΣX², H) + 4295`` and takes ``floor(sqrt(u))`` with ``math.isqrt``,
+which equals the contract's 24-iteration restoring root because ``u`` stays
+below 2^47 at every width. The scalar model works from the other form,
+``R(256 ΣX², D) + 4295``, with a restoring root of its own, so the two share
+nothing but R and S. Both are run on the rows below, where ``u``, ``r`` and
+every output were worked out from the specification on Python integers, not
+taken from either model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - H
+     - ``u``
+     - ``r``
+     - What it checks
+   * - X = 4096 everywhere, w = 16384
+     - 1, 3, 4, 5, 16
+     - 2^32 + 4295
+     - 65,536
+     - Y = 4096 at every width
+   * - all zero
+     - 1, 3, 4, 5, 16
+     - 4295
+     - 65
+     - The smallest root
+   * - X = (6, 1, 1, 0, ...)
+     - 5
+     - 4356
+     - 66
+     - R in place of a floor
+   * - X = (11, 0, ...)
+     - 16
+     - 4355
+     - 65
+     - A tie with an even quotient, and 4295 added after R
+   * - X = (19, 5, 1, 0, ...)
+     - 16
+     - 4489
+     - 67
+     - A tie with an odd quotient (193.5 goes to 194)
+   * - X = -524288 everywhere
+     - 16
+     - 2^46 + 4295
+     - 2^23
+     - The largest ``u``, where Y = R(-w, 4) and ties of w/4 round both ways
+   * - X = 524287 everywhere
+     - 16
+     - 8,388,592² + 4295
+     - 8,388,592
+     - Y = R(w, 4)
+   * - X = (±5137, 0, ...), w = -32768
+     - 16
+     - 13,198,679
+     - 3632
+     - The largest output, ∓185,385, above the contract's 131,072
+
+The model's tests also check that both forms of the sum agree on random rows
+at every width and equal ``2 ΣX² + 4295`` at D = 128, and that the restoring
+root matches ``math.isqrt`` on each side of the squares it meets.
+
 Test cases
 ----------
 
@@ -60,6 +123,56 @@ deltas past 1024, and makes every argmax a tie.
        ``GENERATED`` and ``SCORED`` the model allows
    * - ``clean.hex``
      - Token and logit buffers as the fault-free run leaves them
+
+Two options set chosen rows over the random image. ``--embed-row
+TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
+NORM:WEIGHTS`` gives one norm (0 to 2L, or ``all``) its weights. A list is
+padded with zeros, and a last value written ``V*`` fills the rest of the row,
+so ``--embed-row 3:132104:127*`` makes token 3 a constant row. The first norm
+sees the embedding ``X = S(R(e g, 4096))``, so this is how we put a chosen row
+into a norm. With e = 127, g = 132104 gives X = 4096 and g = 165680 gives
+5137, while g = 4096 passes e through unchanged.
+
+The ``norm_`` tests use these options at L = 1 or 2 with F = 48 and V = 68.
+Every prompt starts with the chosen token, and in a scoring job the logits of
+row 0 depend on nothing else of the prompt. Each case was also generated with
+the rule misread in the model, and the table gives the misreadings that change
+its expected memory. A misreading that leaves ``r`` unchanged for the row
+cannot show in its case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Row at the first norm
+     - Misreadings it shows
+   * - ``norm_const_h1``, ``_h3``, ``_h4``, ``_h5``, ``_h16``
+     - X = 4096 everywhere, w = 16384, greedy
+     - A literal 2 at every H except 4, where the rules agree
+   * - ``norm_round_h5``
+     - X = (6, 1, 1, 0, ...), scoring
+     - A literal 2, a floor in place of R
+   * - ``norm_tie_even_h16``
+     - X = (11, 0, ...), scoring
+     - A literal 2, 4295 added before R, ties rounded up
+   * - ``norm_tie_odd_h16``
+     - X = (19, 5, 1, 0, ...), scoring
+     - A literal 2, a floor, 4295 added before R
+   * - ``norm_largest_out_h16``
+     - X = (±5137, 0, ...), w = -32768, scoring
+     - A literal 2, an output clamped to 131,072
+   * - ``norm_zero_h3``
+     - All zero, so every norm of both layers sees zero for rows 0 and 1,
+       scoring
+     - None in rows 0 and 1. Row 2, a random row, shows a literal 2
+   * - ``norm_stress_h16``
+     - ``stress`` residuals at the second norm, scoring
+     - A literal 2
+
+``norm_stress_h16`` is the nearest we came to a full-scale residual row at
+D = 512. About 230 of the 512 elements sit on a rail and ``u`` is near
+0.95 x 2^46. A row with every element on a rail would need chosen ternary
+weights as well, which no option gives yet.
 
 Cases that need a host program written by hand are kept in
 ``dv/tests/cases``. Where such a case also needs a model image, its folder
