@@ -124,11 +124,12 @@ deltas past 1024, and makes every argmax a tie.
    * - ``clean.hex``
      - Token and logit buffers as the fault-free run leaves them
 
-Two options set chosen rows over the random image. ``--embed-row
+Three options set chosen values over the random image. ``--embed-row
 TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
 NORM:WEIGHTS`` gives one norm (0 to 2L, or ``all``) its weights. A list is
 padded with zeros, and a last value written ``V*`` fills the rest of the row,
-so ``--embed-row 3:132104:127*`` makes token 3 a constant row. The first norm
+so ``--embed-row 3:132104:127*`` makes token 3 a constant row.
+``--matrix-fill LAYER,MATRIX=TRIT`` puts one trit in every weight of a matrix. The first norm
 sees the embedding ``X = S(R(e g, 4096))``, so this is how we put a chosen row
 into a norm. With e = 127, g = 132104 gives X = 4096 and g = 165680 gives
 5137, while g = 4096 passes e through unchanged.
@@ -166,13 +167,21 @@ cannot show in its case.
        scoring
      - None in rows 0 and 1. Row 2, a random row, shows a literal 2
    * - ``norm_stress_h16``
-     - ``stress`` residuals at the second norm, scoring
+     - ``stress`` residuals at the second norm, about 230 of 512 elements
+       on a rail, scoring
      - A literal 2
+   * - ``norm_rail_high_h16``
+     - 524287 everywhere at the second norm, scoring
+     - A literal 2
+   * - ``norm_rail_low_h16``
+     - -524288 everywhere at the second norm, ``u`` = 2^46 + 4295, scoring
+     - A literal 2, a root of 23 bits
 
-``norm_stress_h16`` is the nearest we came to a full-scale residual row at
-D = 512. About 230 of the 512 elements sit on a rail and ``u`` is near
-0.95 x 2^46. A row with every element on a rail would need chosen ternary
-weights as well, which no option gives yet.
+The two ``norm_rail`` tests reach full scale through the stress image of
+seed 23. Token 3 is a constant row of e = ±127 at g = 262143, and every weight
+of o in layer 0 is +1, so every element of the attention branch takes the
+same value, which saturates the residual on the rail of the embedding. Rows 0 to 2 of the
+prompt 3, 3, 3, 10 are full scale.
 
 Cases that need a host program written by hand are kept in
 ``dv/tests/cases``. Where such a case also needs a model image, its folder

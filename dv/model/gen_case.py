@@ -53,6 +53,13 @@ def parse_norm_row(text):
     return (None if index == "all" else int(index), parse_row(weights))
 
 
+def parse_matrix_fill(text):
+    place, trit = text.split("=")
+    layer, matrix = place.split(",")
+    matrix = MATRIX_INDEX[matrix] if matrix in MATRIX_INDEX else int(matrix)
+    return (int(layer), matrix, int(trit))
+
+
 def parse_pairs(items, key_type=str):
     pairs = {}
     for item in items or []:
@@ -93,6 +100,8 @@ def main():
                         help="TOKEN:SCALE:CODES, E8 codes of one token, repeatable")
     parser.add_argument("--norm-row", type=parse_norm_row, action="append", default=[],
                         help="NORM:WEIGHTS with NORM 0..2L or all, repeatable")
+    parser.add_argument("--matrix-fill", type=parse_matrix_fill, action="append", default=[],
+                        help="LAYER,MATRIX=TRIT, one trit in every weight of a matrix, repeatable")
     parser.add_argument("--reg-checks", action="store_true")
     parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
     parser.add_argument("--axi-error", choices=("slverr", "decerr"),
@@ -120,7 +129,8 @@ def main():
         name=args.name, shape=args.shape, jobs=jobs,
         image=ImageOptions(seed=args.seed, profile=args.profile, bad_trit=args.bad_trit,
                            container_junk=args.container_junk,
-                           embed_rows=tuple(args.embed_row), norm_rows=tuple(args.norm_row)),
+                           embed_rows=tuple(args.embed_row), norm_rows=tuple(args.norm_row),
+                           matrix_fills=tuple(args.matrix_fill)),
         capacity=FULL_BUILD if args.build == "full" else CUT_BUILD,
         ring_size=args.ring_size, doorbell=args.doorbell, skew=args.skew,
         unused_bits=args.unused_bits, reg_checks=args.reg_checks,

@@ -219,6 +219,7 @@ class ImageOptions:
     container_junk: bool = False    # random bits above each container field
     embed_rows: tuple = ()          # (token, scale, FixedRow) placed over the random ones
     norm_rows: tuple = ()           # (norm index or None for all, FixedRow)
+    matrix_fills: tuple = ()        # (layer, matrix, trit) for every weight of a matrix
 
 
 @dataclass(frozen=True)
@@ -300,6 +301,13 @@ def random_fields(shape, options):
             raise ValueError("E8 codes lie in -127..127")
         embedding[token] = row_codes
         scale[token] = row_scale
+
+    for layer, matrix, trit in options.matrix_fills:
+        if trit not in (-1, 0, 1) or not 0 <= layer < L:
+            raise ValueError("a matrix fill takes a layer of the image and a trit")
+        start = shape.trit_index(layer, matrix, 0, 0)
+        rows, columns = shape.matrix_dims(matrix)
+        codes[start:start + rows * columns] = {0: 0, 1: 1, -1: 2}[trit]
 
     for index, row in options.norm_rows:
         weights = row.expand(D)

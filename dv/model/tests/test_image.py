@@ -96,7 +96,8 @@ def test_fixed_rows_reach_the_model():
                     gen_case.parse_embed_row("7:4096:6,1,1"),
                     gen_case.parse_embed_row("8:165680:-127")),
         norm_rows=(gen_case.parse_norm_row("all:100*"),
-                   gen_case.parse_norm_row("0:1,2,-32768*")))
+                   gen_case.parse_norm_row("0:1,2,-32768*")),
+        matrix_fills=(gen_case.parse_matrix_fill("1,o=-1"), gen_case.parse_matrix_fill("0,6=1")))
     model = load_model(build_image(shape, options), shape)
 
     x = embed(np.array([3, 7, 8]), model.embedding, model.scale)
@@ -107,6 +108,10 @@ def test_fixed_rows_reach_the_model():
     for index in range(1, 5):
         assert model.norm[index].tolist() == [100] * 160
 
+    assert (model.weights[1][3] == -1).all() and model.weights[1][3].shape == (160, 160)
+    assert (model.weights[0][6] == 1).all() and model.weights[0][6].shape == (160, 48)
+    assert not (model.weights[0][3] == -1).all() and model.first_bad_trit() is None
+
 
 def test_fixed_rows_out_of_range():
     shape = Shape(1, 1, 16, 64, 2, 2)
@@ -116,6 +121,8 @@ def test_fixed_rows_out_of_range():
                     ImageOptions(embed_rows=((0, 4096, FixedRow((), -128)),)),
                     ImageOptions(embed_rows=((0, 4096, FixedRow((1,) * 33)),)),
                     ImageOptions(norm_rows=((3, FixedRow()),)),
-                    ImageOptions(norm_rows=((0, FixedRow((), 32768)),))):
+                    ImageOptions(norm_rows=((0, FixedRow((), 32768)),)),
+                    ImageOptions(matrix_fills=((1, 3, 1),)),
+                    ImageOptions(matrix_fills=((0, 3, 2),))):
         with pytest.raises(ValueError):
             build_image(shape, options)
