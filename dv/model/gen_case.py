@@ -68,7 +68,7 @@ def parse_pairs(items, key_type=str):
     return pairs
 
 
-def main():
+def make_parser():
     parser = argparse.ArgumentParser(
         description="Write one testbench case directory.",
         epilog="CODES and WEIGHTS are comma separated. A last value written V* fills the rest "
@@ -115,7 +115,11 @@ def main():
                         help="cycles allowed from ABORT to the interrupt")
     parser.add_argument("--image-at-edge", action="store_true",
                         help="end the image on a page boundary with DECERR above it")
-    args = parser.parse_args()
+    return parser
+
+
+def main():
+    args = make_parser().parse_args()
 
     words = args.words
     if words not in ("xorshift", "zero", "ones", "boundary"):

@@ -1,13 +1,18 @@
 # RMSNorm directed rows, on the model and on the scalar reference
 
 import math
+import os
+import shlex
 from fractions import Fraction
 
 import numpy as np
 import pytest
 
+import gen_case
 import scalar_reference
 from sn_model import contract as c
+from sn_model.image import ImageOptions, build_image
+from sn_model.model import Trace, forward, load_model
 
 WIDTHS = [32, 96, 128, 160, 512]
 
@@ -112,3 +117,64 @@ def test_both_forms_of_the_sum(width):
         assert u == scalar_reference.rms_root(line)[0] < 1 << 47
         if width == 128:
             assert u == 2 * sum(v * v for v in line) + 4295
+
+
+# norm_ entries of the top-level list. A change to the random draw can move
+# their rows off the values they were chosen for, so we check the rows here.
+
+TOP_TESTS = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "top_tests.txt")
+
+
+def top_test(name):
+    for line in open(TOP_TESTS):
+        fields = [field.strip() for field in line.split("|")]
+        if fields[0] == name:
+            args = gen_case.make_parser().parse_args([name] + shlex.split(fields[2]))
+            options = ImageOptions(seed=args.seed, profile=args.profile,
+                                   embed_rows=tuple(args.embed_row),
+                                   norm_rows=tuple(args.norm_row),
+                                   matrix_fills=tuple(args.matrix_fill))
+            model = load_model(build_image(args.shape, options), args.shape)
+            trace = Trace()
+            forward(model, args.prompt, trace=trace)
+            return model, {label: values for layer, label, values in trace.entries
+                           if layer in (0, "E")}
+    raise KeyError(name)
+
+
+@pytest.mark.parametrize("name, width", [("norm_const_h1", 32), ("norm_const_h3", 96),
+                                         ("norm_const_h4", 128), ("norm_const_h5", 160),
+                                         ("norm_const_h16", 512)])
+def test_top_constant_rows(name, width):
+    model, trace = top_test(name)
+    assert trace["x_embed"][0].tolist() == [4096] * width
+    assert model.norm[0].tolist() == [16384] * width
+
+
+@pytest.mark.parametrize("name, lead, width", [("norm_round_h5", [6, 1, 1], 160),
+                                               ("norm_tie_even_h16", [11], 512),
+                                               ("norm_tie_odd_h16", [19, 5, 1], 512),
+                                               ("norm_zero_h3", [], 96)])
+def test_top_small_rows(name, lead, width):
+    _, trace = top_test(name)
+    assert trace["x_embed"][0].tolist() == row(width, *lead)
+
+
+def test_top_largest_output():
+    model, trace = top_test("norm_largest_out_h16")
+    assert trace["x_embed"][0].tolist() == row(512, 5137)
+    assert trace["x_embed"][1].tolist() == row(512, -5137)
+    assert model.norm[0].tolist() == [-32768] * 512
+
+
+@pytest.mark.parametrize("name, rail", [("norm_rail_high_h16", 524287),
+                                        ("norm_rail_low_h16", -524288)])
+def test_top_full_scale_rows(name, rail):
+    _, trace = top_test(name)
+    for line in trace["x_attention"][:3]:
+        assert line.tolist() == [rail] * 512
+
+
+def test_top_stress_rows():
+    _, trace = top_test("norm_stress_h16")
+    assert min(c.rms_sum(trace["x_attention"][:3])) > 0.9 * (1 << 46)
