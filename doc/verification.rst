@@ -136,7 +136,9 @@ into a norm. With e = 127, g = 132104 gives X = 4096 and g = 165680 gives
 
 The ``norm_`` tests use these options at L = 1 or 2 with F = 48 and V = 68.
 Every prompt starts with the chosen token, and in a scoring job the logits of
-row 0 depend on nothing else of the prompt. Each case was also generated with
+row 0 depend on nothing else of the prompt. The model's tests build each
+``norm_`` image from its line in the test list and check that the intended row
+reaches the norm, because a change to the random draw could move it. Each case was also generated with
 the rule misread in the model, and the table gives the misreadings that change
 its expected memory. A misreading that leaves ``r`` unchanged for the row
 cannot show in its case.
