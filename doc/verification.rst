@@ -128,8 +128,8 @@ Three options set chosen values over the random image. ``--embed-row
 TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
 NORM:WEIGHTS`` gives one norm (0 to 2L, or ``all``) its weights. A list is
 padded with zeros, and a last value written ``V*`` fills the rest of the row,
-so ``--embed-row 3:132104:127*`` makes token 3 a constant row.
-``--matrix-fill LAYER,MATRIX=TRIT`` puts one trit in every weight of a matrix. The first norm
+so ``--embed-row 3:132104:127*`` makes token 3 a constant row. ``--matrix-fill
+LAYER,MATRIX=TRIT`` puts one trit in every weight of a matrix. The first norm
 sees the embedding ``X = S(R(e g, 4096))``, so this is how we put a chosen row
 into a norm. With e = 127, g = 132104 gives X = 4096 and g = 165680 gives
 5137, while g = 4096 passes e through unchanged.
@@ -138,19 +138,19 @@ The ``norm_`` tests use these options at L = 1 or 2 with F = 48 and V = 68.
 Every prompt starts with the chosen token, and in a scoring job the logits of
 row 0 depend on nothing else of the prompt. The model's tests build each
 ``norm_`` image from its line in the test list and check that the intended row
-reaches the norm, because a change to the random draw could move it. Each case was also generated with
-the rule misread in the model, and the table gives the misreadings that change
-its expected memory. A misreading that leaves ``r`` unchanged for the row
+reaches the norm, because a change to the random draw could move it. Each case
+was also generated with the rule misread in the model, and the table gives the
+misreadings that change its expected memory. A misreading that leaves ``r`` unchanged for the row
 cannot show in its case.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Row at the first norm
+     - Row and mode
      - Misreadings it shows
    * - ``norm_const_h1``, ``_h3``, ``_h4``, ``_h5``, ``_h16``
-     - X = 4096 everywhere, w = 16384, greedy
+     - X = 4096 everywhere at the first norm, w = 16384, greedy
      - A literal 2 at every H except 4, where the rules agree
    * - ``norm_round_h5``
      - X = (6, 1, 1, 0, ...), scoring
@@ -182,8 +182,8 @@ cannot show in its case.
 The two ``norm_rail`` tests reach full scale through the stress image of
 seed 23. Token 3 is a constant row of e = ±127 at g = 262143, and every weight
 of o in layer 0 is +1, so every element of the attention branch takes the
-same value, which saturates the residual on the rail of the embedding. Rows 0 to 2 of the
-prompt 3, 3, 3, 10 are full scale.
+same value, which saturates the residual on the rail of the embedding. Rows 0
+to 2 of the prompt 3, 3, 3, 10 are full scale.
 
 Cases that need a host program written by hand are kept in
 ``dv/tests/cases``. Where such a case also needs a model image, its folder
