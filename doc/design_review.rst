@@ -33,14 +33,16 @@ stands in the known-issues list of the README until it does.
        testbench has no AWREADY-only stall, so these tests slow every channel.
    * - 2
      - D = 512 with a row of 512 residuals at -524288 gives
-       u = 2^48 + 4295. A 25-bit root returns 2^24, while 24-iteration loops
-       return 2^24 - 1 or 65. With w = 4, R(-2^23, 2^24) = 0 but
-       R(-2^23, 2^24 - 1) = -1.
+       u = 2^48 + 4295 under the contract's literal 2 ΣX² + 4295. A 25-bit
+       root returns 2^24, while 24-iteration loops return 2^24 - 1 or 65.
+       With w = 4, R(-2^23, 2^24) = 0 but R(-2^23, 2^24 - 1) = -1.
      - medium
-     - We keep the contract's definition r = floor(sqrt(u)) and run the root
-       for 25 result bits. It agrees with every 24-iteration form below 2^48.
-     - ``make unit UNIT=nrm``, directed row at u = 2^48 + 4295 with weights of
-       4 mod 16, against the model.
+     - Superseded by row 10. With the RMS sum scaled to the width, u stays
+       below 2^47 at every shape, so the contract's 24-iteration root is exact
+       and the 25-bit root is gone.
+     - ``make unit UNIT=nrm`` (rows of 512 residuals at -524288 and +524287,
+       the largest u) and the top-level tests ``norm_rail_low_h16`` and
+       ``norm_rail_high_h16``, against the model.
    * - 3
      - H = 16, a final A8 row of all 127 against an E8 row of all 127 gives a
        head dot of 8,258,048, which the contract's s22 wraps. At V = 8192 a
@@ -113,16 +115,25 @@ stands in the known-issues list of the README until it does.
        assertion that no update is dropped.
    * - 10
      - RMSNorm at D other than 128. The contract writes
-       u = 2 ΣX² + 4295, where the 2 looks like 256/D folded for the
-       reference shape. A constant row of X = 4096 with w = 16384 gives
-       H = 4096 at D = 128 but H = 2048 at D = 512, while the RMS of a
-       constant row does not depend on D.
+       u = 2 ΣX² + 4295, where the 2 is 256/D folded for the reference
+       shape. A constant row of X = 4096 with w = 16384 gives an output of
+       4096 at D = 128 but 2048 at D = 512, while the RMS of a constant row
+       does not depend on D, and u reaches 2^48 + 4295.
      - high
-     - Still open. The contract is the only binding text and it writes the
-       constant 2 for the operator, so the engine and the model follow it at
-       every D. The customer's tools at other widths could not be consulted,
-       so the case is in the known-issues list until they confirm the rule.
-     - None yet. The rule is one constant in ``sn_nrm`` and one in the model.
+     - Fixed. u = R(256 ΣX², D) + 4295 = R(8 ΣX², H) + 4295 at every D,
+       exactly the contract at D = 128, so u < 2^47 and r comes from the
+       contract's 24-iteration root. ``sn_nrm`` divides by H with a
+       reciprocal multiply and correction once per row. The specification
+       (section "Arithmetic") states the rule as this block's reading of the
+       contract until the model owners confirm it.
+     - ``make unit UNIT=nrm`` and the model tests (``test_norm.py``) with
+       constant rows at D = 32, 96, 128, 160 and 512, the tie at H = 16 with
+       ΣX² odd and an even and an odd quotient, rows at ±full scale, the zero
+       row, the placement rows and the largest output. The top-level tests
+       ``norm_const_h1``, ``norm_const_h3``, ``norm_const_h4``,
+       ``norm_const_h5``, ``norm_const_h16``, ``norm_round_h5``,
+       ``norm_tie_even_h16``, ``norm_tie_odd_h16``, ``norm_largest_out_h16``,
+       ``norm_zero_h3`` and ``norm_rail_*`` compare every logit with the model.
    * - 11
      - Two jobs queued and the host asleep on ``irq``. The first descriptor
        read returns DECERR. The plan only logged the error and halted the ring,
@@ -138,3 +149,19 @@ stands in the known-issues list of the README until it does.
      - ``make unit UNIT=cmd`` and the top-level tests ``ring_desc_decerr``
        and ``ring_status_slverr``. The tests ``axi_slverr_weight`` and
        ``axi_decerr_weight`` cover errors on weight reads.
+   * - 12
+     - A later review of the RMSNorm rule of row 10. Several readings agree at
+       D = 128 (a literal 2, a floor in place of R, 4295 added inside R), so a
+       wrong reading fails every logit at the synthetic shapes and no
+       reference-shape test can tell them apart.
+     - high
+     - The rule is kept, because it is the only reading under which the
+       contract's 47-bit u and 24-iteration root hold at the maximum shape.
+       There is no mode switch for other readings. Two cases fix where R and
+       4295 sit: X = (6, 1, 1, 0, ...) at H = 5 gives u = 4356 and r = 66, and
+       X = (11, 0, ...) at H = 16 gives u = 4355.
+     - ``make unit UNIT=nrm`` directed rows and the top-level tests
+       ``norm_round_h5`` and ``norm_tie_even_h16``. Each ``norm_`` case was
+       also generated once with the model misreading the rule, and the
+       verification document lists the misreadings that change its expected
+       memory.
