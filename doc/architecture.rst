@@ -180,16 +180,44 @@ code region. When a panel's last tile has been applied it drains the panel
 while the next one accumulates. The drain order is row by row in block order,
 and within a row eight outputs per beat in increasing output index. For a
 paired panel the beats alternate gate and up over the same eight indices
-(gate 0-7, up 0-7, gate 8-15, and so on). Each beat carries the window row, the
-block slot, the output index of lane 0, the matrix (gate or up for a paired
-panel), the layer, the row's A8 maximum from the code region and ``last`` on
-the final beat of the matmul.
+(gate 0-7, up 0-7, gate 8-15, and so on).
 
 The epilogue stages are fixed: ``sn_rnd`` scale (S(R(a m alpha, 127 2^18)) with
 alpha of the beat's layer and matrix), ``sn_rope`` (Q and K only, others pass),
 ``sn_rnd`` quantize (K and V only, per-head A8 over 32 values, out on
 ``sn_kv_wr_if``), then ``sn_ffn`` for everything else. Four consecutive beats of
 one row hold one head, which rotation and per-head quantization need.
+
+Every epilogue link is an ``sn_epi_if``, which carries ``valid``, ``ready`` and
+one ``beat`` of type ``epi_beat_t`` from ``sn_pkg``. The beat holds the eight
+values (``value``) and the tags (``epi_tags_t``) that travel with them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Meaning
+   * - ``row``
+     - Window row
+   * - ``slot``
+     - Block slot
+   * - ``col``
+     - Output index of lane 0
+   * - ``matrix``
+     - Matrix of the beat (gate or up for a paired panel)
+   * - ``layer``
+     - Layer
+   * - ``amax``
+     - The row's A8 maximum from the code region
+   * - ``last``
+     - Set on the final beat of the matmul
+
+Each stage carries the beat whole through its pipeline and output FIFO and
+rewrites only ``value``. Units read and drive ``beat`` directly. We keep
+functions that read interface signals out of every synthesized unit, because
+slang with the hierarchy kept, which is how synthesis reads the design, stops
+with an internal error on such a call. ``make elab`` runs that read on both
+builds.
 
 ``sn_ffn`` writes Q values to A buffer slot ``slot``, adds O and down values to
 X row ``row`` with saturation, and for gate and up computes

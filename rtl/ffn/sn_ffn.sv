@@ -74,20 +74,20 @@ module sn_ffn
   beat_t in_beat;
 
   assign room = (occupancy < OCC_W'(DEPTH));
-  assign vec_rd.req_valid = epi_in.valid && room && is_residual(epi_in.matrix);
+  assign vec_rd.req_valid = epi_in.valid && room && is_residual(epi_in.beat.tags.matrix);
   assign vec_rd.req_region = VREG_X;
-  assign vec_rd.req_row = epi_in.row;
-  assign vec_rd.req_word = VWORD_W'(epi_in.col >> 3);
-  assign epi_in.ready = room && (!is_residual(epi_in.matrix) || vec_rd.req_ready);
+  assign vec_rd.req_row = epi_in.beat.tags.row;
+  assign vec_rd.req_word = VWORD_W'(epi_in.beat.tags.col >> 3);
+  assign epi_in.ready = room && (!is_residual(epi_in.beat.tags.matrix) || vec_rd.req_ready);
   assign accept = epi_in.valid && epi_in.ready;
 
   assign in_beat = '{
-          value: epi_in.value,
-          row: epi_in.row,
-          slot: epi_in.slot,
-          word: VWORD_W'(epi_in.col >> 3),
-          matrix: epi_in.matrix,
-          last: epi_in.last
+          value: epi_in.beat.value,
+          row: epi_in.beat.tags.row,
+          slot: epi_in.beat.tags.slot,
+          word: VWORD_W'(epi_in.beat.tags.col >> 3),
+          matrix: epi_in.beat.tags.matrix,
+          last: epi_in.beat.tags.last
       };
 
   always_ff @(posedge clk) begin

@@ -134,16 +134,16 @@ endmodule
 bind sn_ffn sn_ffn_chk #(
     .DEPTH(DEPTH),
     .OCC_W(OCC_W),
-    .EPI_W(epi_in.PAYLOAD_W)
+    .EPI_W($bits(sn_pkg::epi_beat_t))
 ) u_sn_ffn_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
     .in_valid(epi_in.valid),
     .in_ready(epi_in.ready),
-    .in_data(epi_in.payload()),
-    .gate_in(epi_in.matrix == sn_pkg::MAT_GATE),
-    .up_in(epi_in.matrix == sn_pkg::MAT_UP),
+    .in_data(epi_in.beat),
+    .gate_in(epi_in.beat.tags.matrix == sn_pkg::MAT_GATE),
+    .up_in(epi_in.beat.tags.matrix == sn_pkg::MAT_UP),
     .rd_valid(vec_rd.req_valid),
     .rd_ready(vec_rd.req_ready),
     .rd_data({vec_rd.req_region, vec_rd.req_row, vec_rd.req_word}),

@@ -128,25 +128,25 @@ module sn_rnd_chk
 endmodule
 
 bind sn_rnd sn_rnd_chk #(
-    .EPI_W(epi_in.PAYLOAD_W)
+    .EPI_W($bits(sn_pkg::epi_beat_t))
 ) u_sn_rnd_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(job.flush),
     .in_valid(epi_in.valid),
     .in_ready(epi_in.ready),
-    .in_data(epi_in.payload()),
+    .in_data(epi_in.beat),
     .scaled_valid(epi_scaled.valid),
     .scaled_ready(epi_scaled.ready),
-    .scaled_data(epi_scaled.payload()),
+    .scaled_data(epi_scaled.beat),
     .rotated_valid(epi_rotated.valid),
     .rotated_ready(epi_rotated.ready),
-    .rotated_data(epi_rotated.payload()),
-    .rotated_kv((epi_rotated.matrix == sn_pkg::MAT_K) || (epi_rotated.matrix == sn_pkg::MAT_V)),
-    .rotated_word(epi_rotated.col[4:3]),
+    .rotated_data(epi_rotated.beat),
+    .rotated_kv(epi_rotated.beat.tags.matrix inside {sn_pkg::MAT_K, sn_pkg::MAT_V}),
+    .rotated_word(epi_rotated.beat.tags.col[4:3]),
     .out_valid(epi_out.valid),
     .out_ready(epi_out.ready),
-    .out_data(epi_out.payload()),
+    .out_data(epi_out.beat),
     .kv_valid(kv_wr.valid),
     .kv_ready(kv_wr.ready),
     .kv_data({kv_wr.is_v, kv_wr.pos, kv_wr.head, kv_wr.word, kv_wr.code, kv_wr.amax, kv_wr.last}),

@@ -32,7 +32,6 @@ module sn_rnd_quant
   endfunction
 
   // Input beats wait here
-  epi_beat_t in_beat;
   logic wait_in_ready;
   logic wait_valid;
   logic wait_pop;
@@ -40,7 +39,6 @@ module sn_rnd_quant
   logic accept;
   logic [$clog2(WAIT_DEPTH+1)-1:0] wait_count;
 
-  assign in_beat = epi_in.beat();
   assign epi_in.ready = wait_in_ready;
   assign accept = epi_in.valid && epi_in.ready;
 
@@ -53,7 +51,7 @@ module sn_rnd_quant
       .flush(flush),
       .in_valid(accept),
       .in_ready(wait_in_ready),
-      .in_data(in_beat),
+      .in_data(epi_in.beat),
       .out_valid(wait_valid),
       .out_ready(wait_pop),
       .out_data(wait_beat),
@@ -84,16 +82,16 @@ module sn_rnd_quant
       max_valid_q1 <= 1'b0;
       max_valid_q2 <= 1'b0;
     end else begin
-      max_valid_q1 <= accept && is_kv(epi_in.matrix);
+      max_valid_q1 <= accept && is_kv(epi_in.beat.tags.matrix);
       max_valid_q2 <= max_valid_q1;
     end
   end
 
   always_ff @(posedge clk) begin
-    max_first_q1 <= (epi_in.col[4:3] == 2'd0);
-    max_last_q1  <= (epi_in.col[4:3] == 2'd3);
+    max_first_q1 <= (epi_in.beat.tags.col[4:3] == 2'd0);
+    max_last_q1  <= (epi_in.beat.tags.col[4:3] == 2'd3);
     for (int lane = 0; lane < LANES; lane++) begin
-      mag_q1[lane] <= magnitude(epi_in.value[lane]);
+      mag_q1[lane] <= magnitude(epi_in.beat.value[lane]);
     end
   end
 
@@ -314,14 +312,7 @@ module sn_rnd_quant
 
   // Other matrices
   assign epi_out.valid = out_valid && !out_kv;
-  assign epi_out.value = out_beat.value;
-  assign epi_out.row = out_beat.tags.row;
-  assign epi_out.slot = out_beat.tags.slot;
-  assign epi_out.col = out_beat.tags.col;
-  assign epi_out.matrix = out_beat.tags.matrix;
-  assign epi_out.layer = out_beat.tags.layer;
-  assign epi_out.amax = out_beat.tags.amax;
-  assign epi_out.last = out_beat.tags.last;
+  assign epi_out.beat = out_beat;
 
   // K and V codes
   assign kv_wr.valid = out_valid && out_kv;

@@ -38,7 +38,6 @@ module sn_rnd_scale
   logic [OCC_W-1:0] fifo_count;
   logic fifo_pop;
   epi_beat_t fifo_in;
-  epi_beat_t fifo_out;
 
   assign epi_in.ready = (occupancy < OCC_W'(DEPTH));
   assign accept = epi_in.valid && epi_in.ready;
@@ -52,7 +51,8 @@ module sn_rnd_scale
 
   assign alpha_we = tbl.valid && (tbl.id == TBL_ALPHA) && (tbl.index < TBL_INDEX_W'(ALPHA_ENTRIES));
   assign alpha_waddr = ALPHA_AW'(tbl.index);
-  assign alpha_raddr = ALPHA_AW'({epi_in.layer, 3'd0} - epi_in.layer) + ALPHA_AW'(epi_in.matrix);
+  assign alpha_raddr = ALPHA_AW'({epi_in.beat.tags.layer, 3'd0} - epi_in.beat.tags.layer) +
+      ALPHA_AW'(epi_in.beat.tags.matrix);
 
   sn_ram_tp #(
       .WIDTH(ALPHA_W),
@@ -91,9 +91,9 @@ module sn_rnd_scale
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      tags_q1 <= epi_in.tags();
+      tags_q1 <= epi_in.beat.tags;
       for (int lane = 0; lane < LANES; lane++) begin
-        dot_q1[lane] <= epi_in.value[lane][DOT_W-1:0];
+        dot_q1[lane] <= epi_in.beat.value[lane][DOT_W-1:0];
       end
     end
   end
@@ -240,17 +240,8 @@ module sn_rnd_scale
       .in_data(fifo_in),
       .out_valid(epi_out.valid),
       .out_ready(epi_out.ready),
-      .out_data(fifo_out),
+      .out_data(epi_out.beat),
       .count(fifo_count)
   );
-
-  assign epi_out.value = fifo_out.value;
-  assign epi_out.row = fifo_out.tags.row;
-  assign epi_out.slot = fifo_out.tags.slot;
-  assign epi_out.col = fifo_out.tags.col;
-  assign epi_out.matrix = fifo_out.tags.matrix;
-  assign epi_out.layer = fifo_out.tags.layer;
-  assign epi_out.amax = fifo_out.tags.amax;
-  assign epi_out.last = fifo_out.tags.last;
 
 endmodule

@@ -96,7 +96,7 @@ module sn_rope
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      buffer_mem[write_ptr] <= epi_in.beat();
+      buffer_mem[write_ptr] <= epi_in.beat;
     end
   end
 
@@ -247,7 +247,6 @@ module sn_rope
   logic out_push;
   logic out_in_ready;
   logic out_valid;
-  epi_beat_t out_beat;
   logic [OCC_W-1:0] out_count;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_round
@@ -289,19 +288,11 @@ module sn_rope
       .in_data(out_in),
       .out_valid(out_valid),
       .out_ready(epi_out.ready),
-      .out_data(out_beat),
+      .out_data(epi_out.beat),
       .count(out_count)
   );
 
   assign out_pop = out_valid && epi_out.ready;
   assign epi_out.valid = out_valid;
-  assign epi_out.value = out_beat.value;
-  assign epi_out.row = out_beat.tags.row;
-  assign epi_out.slot = out_beat.tags.slot;
-  assign epi_out.col = out_beat.tags.col;
-  assign epi_out.matrix = out_beat.tags.matrix;
-  assign epi_out.layer = out_beat.tags.layer;
-  assign epi_out.amax = out_beat.tags.amax;
-  assign epi_out.last = out_beat.tags.last;
 
 endmodule

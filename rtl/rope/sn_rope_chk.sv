@@ -80,21 +80,21 @@ endmodule
 bind sn_rope sn_rope_chk #(
     .DEPTH(DEPTH),
     .OCC_W(OCC_W),
-    .EPI_W(epi_in.PAYLOAD_W)
+    .EPI_W($bits(sn_pkg::epi_beat_t))
 ) u_sn_rope_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
     .in_valid(epi_in.valid),
     .in_ready(epi_in.ready),
-    .in_data(epi_in.payload()),
-    .in_rotated((epi_in.matrix == sn_pkg::MAT_Q) || (epi_in.matrix == sn_pkg::MAT_K)),
-    .in_word(epi_in.col[4:3]),
+    .in_data(epi_in.beat),
+    .in_rotated(epi_in.beat.tags.matrix inside {sn_pkg::MAT_Q, sn_pkg::MAT_K}),
+    .in_word(epi_in.beat.tags.col[4:3]),
     .out_valid(epi_out.valid),
     .out_ready(epi_out.ready),
-    .out_data(epi_out.payload()),
-    .out_rotated((epi_out.matrix == sn_pkg::MAT_Q) || (epi_out.matrix == sn_pkg::MAT_K)),
-    .out_word(epi_out.col[4:3]),
+    .out_data(epi_out.beat),
+    .out_rotated(epi_out.beat.tags.matrix inside {sn_pkg::MAT_Q, sn_pkg::MAT_K}),
+    .out_word(epi_out.beat.tags.col[4:3]),
     .occupancy(occupancy),
     .out_push(out_push),
     .out_in_ready(out_in_ready),

@@ -133,7 +133,7 @@ module sn_tmx (
     end
   end
 
-  assign done = epi.valid && epi.ready && epi.last;
+  assign done = epi.valid && epi.ready && epi.beat.tags.last;
   assign op.done_data = '0;
   assign op.fault = 1'b0;
   assign op.fault_code = CODE_NONE;
@@ -312,14 +312,7 @@ module sn_tmx (
       .s3_sum(s3_sum),
       .epi_valid(epi.valid),
       .epi_ready(epi.ready),
-      .epi_value(epi.value),
-      .epi_row(epi.row),
-      .epi_slot(epi.slot),
-      .epi_col(epi.col),
-      .epi_matrix(epi.matrix),
-      .epi_layer(epi.layer),
-      .epi_amax(epi.amax),
-      .epi_last(epi.last)
+      .epi_beat(epi.beat)
   );
 
 endmodule

@@ -45,20 +45,12 @@ module sn_tmx_acc
     // Epilogue beats
     output logic epi_valid,
     input logic epi_ready,
-    output logic [LANES-1:0][ACT_W-1:0] epi_value,
-    output logic [POS_W-1:0] epi_row,
-    output logic [SLOT_W-1:0] epi_slot,
-    output logic [FDIM_W-1:0] epi_col,
-    output matrix_e epi_matrix,
-    output logic [LAYER_W-1:0] epi_layer,
-    output logic [AMAX_W-1:0] epi_amax,
-    output logic epi_last
+    output epi_beat_t epi_beat
 );
 
   localparam int ROW_W = TILE_ROWS * DOT_W;
   localparam int HALF_ROWS = TILE_ROWS / 2;
   localparam int HALF_AW = $clog2(HALF_ROWS);
-  localparam int EPI_W = LANES * ACT_W + POS_W + SLOT_W + FDIM_W + 3 + LAYER_W + AMAX_W + 1;
   localparam int BEAT_W_K = 3;
 
   typedef enum logic [1:0] {
@@ -312,8 +304,7 @@ module sn_tmx_acc
   logic [BEAT_W_K-1:0] group;
   logic [5:0] first_out;
   logic [LANES-1:0][ACT_W-1:0] value;
-  logic [EPI_W-1:0] queue_in;
-  logic [EPI_W-1:0] queue_out;
+  epi_beat_t queue_in;
   logic [1:0] queue_count;
   matrix_e beat_matrix;
 
@@ -327,19 +318,21 @@ module sn_tmx_acc
     end
   end
 
-  assign queue_in = {
-    value,
-    row_row,
-    row_slot,
-    row_out_base + FDIM_W'({group, 3'd0}),
-    beat_matrix,
-    row_layer,
-    row_amax,
-    row_last && (beat == row_beats)
-  };
+  assign queue_in = '{
+          value: value,
+          tags: '{
+              row: row_row,
+              slot: row_slot,
+              col: row_out_base + FDIM_W'({group, 3'd0}),
+              matrix: beat_matrix,
+              layer: row_layer,
+              amax: row_amax,
+              last: row_last && (beat == row_beats)
+          }
+      };
 
   sn_fifo #(
-      .WIDTH(EPI_W),
+      .WIDTH($bits(epi_beat_t)),
       .DEPTH(2)
   ) u_epi_fifo (
       .clk(clk),
@@ -350,10 +343,8 @@ module sn_tmx_acc
       .in_data(queue_in),
       .out_valid(epi_valid),
       .out_ready(epi_ready),
-      .out_data(queue_out),
+      .out_data(epi_beat),
       .count(queue_count)
   );
-
-  assign {epi_value, epi_row, epi_slot, epi_col, epi_matrix, epi_layer, epi_amax, epi_last} = queue_out;
 
 endmodule

@@ -22,8 +22,7 @@ module sn_tmx_acc_chk (
     input logic [1:0] queue_count,
     input logic epi_valid,
     input logic epi_ready,
-    input logic epi_last,
-    input logic [7:0] epi_row
+    input sn_pkg::epi_beat_t epi_beat
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -58,9 +57,9 @@ module sn_tmx_acc_chk (
   a_epi_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       (epi_valid && !epi_ready) |=> (epi_valid && $stable(
-      epi_last
+      epi_beat.tags.last
   ) && $stable(
-      epi_row
+      epi_beat.tags.row
   )));
 
   c_odd_block :

@@ -161,14 +161,14 @@ module tb_ffn;
   // Epilogue driver
   task automatic drive(int matrix, int row, int slot, int col, longint value[LANES], bit last);
     while ($urandom_range(99) < 15) @(negedge clk);
-    for (int lane = 0; lane < LANES; lane++) epi_in.value[lane] = ACT_W'(value[lane]);
-    epi_in.matrix = matrix_e'(matrix);
-    epi_in.row = POS_W'(row);
-    epi_in.slot = SLOT_W'(slot);
-    epi_in.col = FDIM_W'(col);
-    epi_in.layer = LAYER_W'($urandom_range(11));
-    epi_in.amax = AMAX_W'($urandom);
-    epi_in.last = last;
+    for (int lane = 0; lane < LANES; lane++) epi_in.beat.value[lane] = ACT_W'(value[lane]);
+    epi_in.beat.tags.matrix = matrix_e'(matrix);
+    epi_in.beat.tags.row = POS_W'(row);
+    epi_in.beat.tags.slot = SLOT_W'(slot);
+    epi_in.beat.tags.col = FDIM_W'(col);
+    epi_in.beat.tags.layer = LAYER_W'($urandom_range(11));
+    epi_in.beat.tags.amax = AMAX_W'($urandom);
+    epi_in.beat.tags.last = last;
     epi_in.valid = 1'b1;
     #1;
     while (!epi_in.ready) begin

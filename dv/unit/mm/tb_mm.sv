@@ -190,15 +190,17 @@ module tb_mm;
     end else begin
       if (epi.valid && epi.ready && !discard_epi) begin
         int n;
+        epi_tags_t tags;
         n = epi_seen;
+        tags = epi.beat.tags;
         if (n >= epi_total) $fatal(1, "unexpected epilogue beat");
-        if (epi.value !== exp_value[n] || 32'(epi.row) !== exp_tags[n][0] ||
-            32'(epi.slot) !== exp_tags[n][1] || 32'(epi.col) !== exp_tags[n][2] ||
-            32'(epi.matrix) !== exp_tags[n][3] || 32'(epi.layer) !== exp_tags[n][4] ||
-            32'(epi.amax) !== exp_tags[n][5] || 32'(epi.last) !== exp_tags[n][6]) begin
+        if (epi.beat.value !== exp_value[n] || 32'(tags.row) !== exp_tags[n][0] ||
+            32'(tags.slot) !== exp_tags[n][1] || 32'(tags.col) !== exp_tags[n][2] ||
+            32'(tags.matrix) !== exp_tags[n][3] || 32'(tags.layer) !== exp_tags[n][4] ||
+            32'(tags.amax) !== exp_tags[n][5] || 32'(tags.last) !== exp_tags[n][6]) begin
           $display("beat %0d: got %h row %h slot %h col %h mat %h layer %h amax %h last %b", n,
-                   epi.value, epi.row, epi.slot, epi.col, epi.matrix, epi.layer, epi.amax,
-                   epi.last);
+                   epi.beat.value, tags.row, tags.slot, tags.col, tags.matrix, tags.layer,
+                   tags.amax, tags.last);
           $display("beat %0d: exp %h row %h slot %h col %h mat %h layer %h amax %h last %h", n,
                    exp_value[n], exp_tags[n][0], exp_tags[n][1], exp_tags[n][2], exp_tags[n][3],
                    exp_tags[n][4], exp_tags[n][5], exp_tags[n][6]);

@@ -251,27 +251,28 @@ module tb_rnd;
 
   function automatic beat_t read_epi(virtual sn_epi_if bus);
     beat_t beat;
-    for (int lane = 0; lane < LANES; lane++) beat.value[lane] = sext(longint'(bus.value[lane]), 20);
-    beat.row = int'(bus.row);
-    beat.slot = int'(bus.slot);
-    beat.col = int'(bus.col);
-    beat.matrix = int'(bus.matrix);
-    beat.layer = int'(bus.layer);
-    beat.amax = longint'(bus.amax);
-    beat.last = bus.last;
+    for (int lane = 0; lane < LANES; lane++)
+    beat.value[lane] = sext(longint'(bus.beat.value[lane]), 20);
+    beat.row = int'(bus.beat.tags.row);
+    beat.slot = int'(bus.beat.tags.slot);
+    beat.col = int'(bus.beat.tags.col);
+    beat.matrix = int'(bus.beat.tags.matrix);
+    beat.layer = int'(bus.beat.tags.layer);
+    beat.amax = longint'(bus.beat.tags.amax);
+    beat.last = bus.beat.tags.last;
     return beat;
   endfunction
 
   task automatic drive_epi(virtual sn_epi_if bus, beat_t beat, int idle_percent);
     while ($urandom_range(99) < idle_percent) @(negedge clk);
-    for (int lane = 0; lane < LANES; lane++) bus.value[lane] = ACT_W'(beat.value[lane]);
-    bus.row = POS_W'(beat.row);
-    bus.slot = SLOT_W'(beat.slot);
-    bus.col = FDIM_W'(beat.col);
-    bus.matrix = matrix_e'(beat.matrix);
-    bus.layer = LAYER_W'(beat.layer);
-    bus.amax = AMAX_W'(beat.amax);
-    bus.last = beat.last;
+    for (int lane = 0; lane < LANES; lane++) bus.beat.value[lane] = ACT_W'(beat.value[lane]);
+    bus.beat.tags.row = POS_W'(beat.row);
+    bus.beat.tags.slot = SLOT_W'(beat.slot);
+    bus.beat.tags.col = FDIM_W'(beat.col);
+    bus.beat.tags.matrix = matrix_e'(beat.matrix);
+    bus.beat.tags.layer = LAYER_W'(beat.layer);
+    bus.beat.tags.amax = AMAX_W'(beat.amax);
+    bus.beat.tags.last = beat.last;
     bus.valid = 1'b1;
     #1;
     while (!bus.ready) begin
@@ -280,7 +281,7 @@ module tb_rnd;
     end
     @(negedge clk);
     bus.valid = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) bus.value[lane] = ACT_W'($urandom);
+    for (int lane = 0; lane < LANES; lane++) bus.beat.value[lane] = ACT_W'($urandom);
   endtask
 
   function automatic bit same_tags(beat_t got, beat_t want);

@@ -66,14 +66,14 @@ module tb_rope;
 
   task automatic drive(beat_t beat);
     while ($urandom_range(99) < 12) @(negedge clk);
-    for (int lane = 0; lane < LANES; lane++) epi_in.value[lane] = ACT_W'(beat.value[lane]);
-    epi_in.row = POS_W'(beat.row);
-    epi_in.slot = SLOT_W'(beat.slot);
-    epi_in.col = FDIM_W'(beat.col);
-    epi_in.matrix = matrix_e'(beat.matrix);
-    epi_in.layer = LAYER_W'(beat.layer);
-    epi_in.amax = AMAX_W'(beat.amax);
-    epi_in.last = beat.last;
+    for (int lane = 0; lane < LANES; lane++) epi_in.beat.value[lane] = ACT_W'(beat.value[lane]);
+    epi_in.beat.tags.row = POS_W'(beat.row);
+    epi_in.beat.tags.slot = SLOT_W'(beat.slot);
+    epi_in.beat.tags.col = FDIM_W'(beat.col);
+    epi_in.beat.tags.matrix = matrix_e'(beat.matrix);
+    epi_in.beat.tags.layer = LAYER_W'(beat.layer);
+    epi_in.beat.tags.amax = AMAX_W'(beat.amax);
+    epi_in.beat.tags.last = beat.last;
     epi_in.valid = 1'b1;
     #1;
     while (!epi_in.ready) begin
@@ -161,10 +161,12 @@ module tb_rope;
   always @(posedge clk) begin
     if (rst_n && !job.flush && epi_out.valid && epi_out.ready) begin
       beat_t want;
+      epi_tags_t tags;
+      tags = epi_out.beat.tags;
       if (expect_q.size() == 0) $fatal(1, "unexpected beat");
       want = expect_q.pop_front();
       for (int lane = 0; lane < LANES; lane++) begin
-        if (sext(longint'(epi_out.value[lane]), 20) != want.value[lane])
+        if (sext(longint'(epi_out.beat.value[lane]), 20) != want.value[lane])
           $fatal(
               1,
               "matrix %0d row %0d col %0d lane %0d got %0d want %0d",
@@ -173,15 +175,15 @@ module tb_rope;
               want.col,
               lane,
               sext(
-                  longint'(epi_out.value[lane]), 20
+                  longint'(epi_out.beat.value[lane]), 20
               ),
               want.value[lane]
           );
       end
-      if (int'(epi_out.row) != want.row || int'(epi_out.slot) != want.slot ||
-          int'(epi_out.col) != want.col || int'(epi_out.matrix) != want.matrix ||
-          int'(epi_out.layer) != want.layer || longint'(epi_out.amax) != want.amax ||
-          epi_out.last != want.last)
+      if (int'(tags.row) != want.row || int'(tags.slot) != want.slot ||
+          int'(tags.col) != want.col || int'(tags.matrix) != want.matrix ||
+          int'(tags.layer) != want.layer || longint'(tags.amax) != want.amax ||
+          tags.last != want.last)
         $fatal(1, "tags differ at row %0d col %0d", want.row, want.col);
       if (want.matrix inside {MAT_Q, MAT_K}) rotated_beats++;
       else passed_beats++;
