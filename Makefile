@@ -83,13 +83,23 @@ perf:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200
 
 # Elaboration: Yosys reads the whole design through slang and must find no
-# latch, combinational loop, undriven or multiply driven net
+# latch, combinational loop, undriven or multiply driven net. Each build is
+# read twice, flattened and then with the flags of the synthesis flow. The
+# second read keeps the hierarchy, and slang has failed there on code that
+# the flattened read took.
+SYN_READ := -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "read_slang --top sn_top $(BLACKBOX) -f $(MODEL_F) -f $(RTL_F); \
 	  tee -o $(BUILD)/elab/full.rpt script syn/elab.ys"
 	$(YOSYS) -q -l $(BUILD)/elab/cut.log -p "read_slang --top sn_top $(BLACKBOX) -f $(MODEL_F) -f $(RTL_F) \
 	  $(addprefix -G ,$(CUT_PARAMS)); tee -o $(BUILD)/elab/cut.rpt script syn/elab.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/full_keep.log -p "read_slang $(SYN_READ) --top sn_top $(BLACKBOX) \
+	  -f $(MODEL_F) -f $(RTL_F); tee -o $(BUILD)/elab/full_keep.rpt script syn/elab.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/cut_keep.log -p "read_slang $(SYN_READ) --top sn_top $(BLACKBOX) \
+	  -f $(MODEL_F) -f $(RTL_F) $(addprefix -G ,$(CUT_PARAMS)); \
+	  tee -o $(BUILD)/elab/cut_keep.rpt script syn/elab.ys"
 
 clean:
 	rm -rf $(BUILD)

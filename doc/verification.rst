@@ -282,6 +282,11 @@ the worst slack, the cells and flops of each unit, the largest flop arrays and
 the worst paths traced back to their RTL files, and ``syn/check_report.py``
 fails on any missing or unparsed section.
 
+``make elab`` reads both builds through slang once flattened and once with the
+flags of this flow (``--keep-hierarchy`` among them), and runs the latch, loop
+and driver checks of ``syn/elab.ys`` after each read. A frontend failure of the
+synthesis read therefore shows up in CI without a synthesis run.
+
 ``make pnr`` takes each unit of the cut build through the stock flow to
 detailed route, from one config (``syn/pnr/config.mk``) and one SDC
 (``syn/pnr/constraints.sdc``). The unit's SystemVerilog interface ports become

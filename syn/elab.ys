@@ -1,4 +1,4 @@
-# Elaboration checks run by make elab after read_slang
+# Elaboration checks run by make elab after each read_slang, flat or with the hierarchy kept
 hierarchy -check -top sn_top
 proc
 opt_clean

@@ -83,7 +83,7 @@ make lint test elab
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and cut builds, and the Verible format check |
 | `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
-| `make elab` | Yosys reads both builds through slang and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys reads both builds through slang, flattened and with the hierarchy kept as synthesis reads them, and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` |
 | `make formal` | SymbiYosys proof of the vector divider core against a restoring divider at 12-bit widths, and the same comparison in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
@@ -111,7 +111,7 @@ make lint test elab
 | RTL branches covered | 90% | 96.6% (1,741 of 1,803), no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 21 of 21 | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
-| Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), run before the last two RTL edits of this tree (a shared tag function in `sn_epi_if` and a counter reset in `sn_cmd_job`) | `make synth` |
+| Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), run before the last RTL edits of this tree (the epilogue beat carried as one `epi_beat_t` in `sn_epi_if` and a counter reset in `sn_cmd_job`) | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
 
