@@ -204,7 +204,8 @@ def run_test(test, timeout):
 def main():
     global BUILD, JOBS, SEED
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-k", dest="select", help="run only tests whose name contains this")
+    parser.add_argument("-k", dest="select", action="append", default=[],
+                        help="run only tests whose name contains this (repeatable, any match)")
     parser.add_argument("--list", action="store_true", help="list the selected tests")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("-j", dest="workers", type=int, default=JOBS)
@@ -226,7 +227,7 @@ def main():
     EXTRA_PLUSARGS.extend(shlex.split(args.plusargs))
 
     tests = [test for test in read_tests(args.test_list)
-             if not args.select or args.select in test["name"]]
+             if not args.select or any(part in test["name"] for part in args.select)]
     if args.list:
         for test in tests:
             print(f"{test['name']:28} {test['config']:5} {test['expect']}")
