@@ -211,6 +211,168 @@ one lane, because the lanes are identical copies that share only the
 per-vector divisor state. The same comparison runs in Verilator over every
 12-bit numerator and every divisor from 1 to 4095 on all eight lanes.
 
+DMA read and write paths
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/dma_rd.sby`` and ``dv/formal/dma_wr.sby`` prove the two halves of
+``sn_dma`` on their own, ``sn_dma_rd`` and ``sn_dma_wr`` as built with two
+clients. Each is run from the repository root, for example
+``sby -f --prefix build/formal/dma_rd dv/formal/dma_rd.sby``. The clients and
+the AXI slave are free inputs, held to the handshake rules of the interface
+specification and of the bus clients in the microarchitecture: a request holds
+until it is taken or flushed, never asks for zero words or beats, and a token
+write is one beat. The slave returns R only for a burst whose AR it has taken
+and B only once the last W beat of a burst has gone.
+
+The AR and AW channels carry no client, so the harnesses tag each request by
+its address. The top address bit names the client, and on the write side the
+next bit marks a token write. Routing never looks above the page offset, so
+the tags change no decision, and they let the harness tell on the bus which
+client a burst belongs to. To keep the state small we also hold addresses in
+the low 64 KiB below the tags, reads to at most 128 words and writes to at
+most 40 beats. That still gives requests of three bursts and 4 KiB splits.
+The queues keep their built depths (16 bursts in flight, 4 collected write
+bursts, 4 W beats), because the RTL fixes them as local parameters. Data and
+strobes are left free and drop out of the model.
+
+Most properties follow one burst that the solver picks at its AR or AW
+handshake. The harness counts the bursts still ahead of it and then checks
+its beats, so one free choice covers every burst without a model of the whole
+queue. For example, ``a_route`` says that every beat of the picked read burst
+leaves on the client named by its AR address.
+
+Induction needs a few helper assertions that tie the harness counters to the
+queues inside each unit (burst count and pointers, queue entries, request
+slots). They name internal signals and must follow them when the RTL
+changes. The queue entries are read at fixed indices through
+``--no-implicit-memories``, and the design is mapped to gates before the
+proof, so unused fields of each entry fall out of the model. The same
+properties, without the address tags, are concurrent assertions in
+``sn_dma_rd_chk`` and ``sn_dma_wr_chk`` and run in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Mode
+     - Depth
+     - Result
+   * - ``a_route``: every R beat of a burst reaches the client of its AR, in AR order
+     - ``dma_rd_formal``
+     - k-induction
+     - 10
+     - PASS
+   * - ``a_beat_from_r``, ``a_last_on_rlast``: client beats come only from R beats, and a request ends only on RLAST
+     - ``dma_rd_formal``
+     - k-induction
+     - 10
+     - PASS
+   * - ``a_outstanding``: at most 16 read bursts between AR and RLAST, counting one presented on AR
+     - ``dma_rd_formal``
+     - k-induction
+     - 10
+     - PASS
+   * - ``a_credit``, ``a_credit_spent``: no AR for a client beyond the bus beats it asked for, and exactly those once its slot is free again
+     - ``dma_rd_formal``
+     - k-induction
+     - 10
+     - PASS
+   * - ``a_err_once``, ``a_err_to_client``: every error beat raises ``err`` exactly once, two cycles later, and is flagged to its client
+     - ``dma_rd_formal``
+     - k-induction
+     - 10
+     - PASS
+   * - ``a_idle``: read idle only with nothing owed, presented or returning
+     - ``dma_rd_formal``
+     - k-induction
+     - 10
+     - PASS
+   * - ``a_aw_buffered``: an AW is presented only once all LEN+1 of its client beats have been taken
+     - ``dma_wr_formal``
+     - k-induction
+     - 8
+     - PASS
+   * - ``a_w_after_aw``, ``a_w_last``: W only after its AW handshake, LEN+1 beats with WLAST on the last
+     - ``dma_wr_formal``
+     - k-induction
+     - 8
+     - PASS
+   * - ``a_b_report``, ``a_report_after_b``: each B is reported once, in the cycle after it, with the kind of its burst
+     - ``dma_wr_formal``
+     - k-induction
+     - 8
+     - PASS
+   * - ``a_idle``: write idle only once every B has returned and nothing is buffered or on W
+     - ``dma_wr_formal``
+     - k-induction
+     - 8
+     - PASS
+
+Each file also has a cover task of depth 24, which reaches a picked burst
+that ends after several beats, a request split over several bursts, 16 read
+bursts in flight, a write burst whose B comes after a flush and more than one
+write burst buffered at once. ``dma_rd.sby`` adds a bounded run of depth 22,
+deep enough to hold 17 bursts, for the planted bug that a shallower proof
+cannot reach.
+
+Note that the read path reports an error once per error beat, not once per
+burst. A burst of two beats that both return SLVERR raises ``err`` in two
+consecutive cycles. ``sn_cmd`` keeps only the first error of a job, so the
+completion is unchanged, and ``a_err_once`` states the rule as built.
+
+The planted bugs below are deliberate test bugs, applied one at a time to a
+copy of the tree from ``dv/formal/planted.tsv``. Each must make its task end
+FAIL with a counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Task
+     - Deliberate test bug
+     - Caught by
+   * - ``dma_rd-1``
+     - ``dma_rd`` prove
+     - Beats follow the arbiter grant instead of the burst record
+     - ``a_route``
+   * - ``dma_rd-2``
+     - ``dma_rd`` prove
+     - The request end is flagged on every beat of its last burst
+     - ``a_last_on_rlast``
+   * - ``dma_rd-3``
+     - ``dma_rd`` prove
+     - A request that fills its last burst exactly issues one more burst
+     - ``a_slot``
+   * - ``dma_rd-4``
+     - ``dma_rd`` bmc
+     - The burst queue is one entry deeper than the outstanding limit
+     - ``a_queue_ptr``
+   * - ``dma_rd-5``
+     - ``dma_rd`` prove
+     - Errors on beats drained after a flush are dropped
+     - ``a_err_once``
+   * - ``dma_wr-1``
+     - ``dma_wr`` prove
+     - A burst is queued one beat before its data is complete
+     - WR1
+   * - ``dma_wr-2``
+     - ``dma_wr`` prove
+     - WLAST comes one beat early
+     - WR2
+   * - ``dma_wr-3``
+     - ``dma_wr`` prove
+     - W is released when AW is loaded, before its handshake
+     - WR3
+   * - ``dma_wr-4``
+     - ``dma_wr`` prove
+     - Token write responses are not reported
+     - WR4
+   * - ``dma_wr-5``
+     - ``dma_wr`` prove
+     - The write path reports idle with B responses outstanding
+     - WR5
+
 Performance
 -----------
 

@@ -1,7 +1,10 @@
 // Assertions for sn_dma_rd
 module sn_dma_rd_chk #(
-    parameter  int CLIENTS = 4,
-    localparam int COUNT_W = 5
+    parameter int CLIENTS = 4,
+    localparam int COUNT_W = 5,
+    localparam int CLIENT_W = $clog2(CLIENTS),
+    localparam int ADDR_W = sn_pkg::ADDR_W,
+    localparam int DMA_WORDS_W = sn_pkg::DMA_WORDS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +17,25 @@ module sn_dma_rd_chk #(
     input logic r_valid_q,
     input logic burst_head_valid,
     input logic [COUNT_W-1:0] burst_count,
-    input logic draining
+    input logic draining,
+
+    input logic [CLIENTS-1:0] req_valid,
+    input logic [CLIENTS-1:0] req_ready,
+    input logic [CLIENTS-1:0][ADDR_W-1:0] req_addr,
+    input logic [CLIENTS-1:0][DMA_WORDS_W-1:0] req_words,
+    input logic [CLIENT_W-1:0] grant_index,
+    input logic [4:0] grant_len,
+    input logic ar_valid,
+    input logic ar_ready,
+    input logic [7:0] ar_len,
+    input logic r_valid,
+    input logic [1:0] r_resp,
+    input logic r_last,
+    input logic beat_valid,
+    input logic [CLIENT_W-1:0] beat_client,
+    input logic beat_last,
+    input logic err,
+    input logic idle
 );
 
   a_grant_onehot :
@@ -30,6 +51,119 @@ module sn_dma_rd_chk #(
 
   a_bursts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) burst_count <= COUNT_W'(16));
+
+  // Bursts in AR order with their client and length
+  localparam int QUEUE_DEPTH = 32;
+  localparam int QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int OPEN_W = 7;
+  localparam int OWED_W = DMA_WORDS_W + 1;
+
+  logic [CLIENT_W-1:0] issued_client[QUEUE_DEPTH];
+  logic [3:0] taken_len[QUEUE_DEPTH];
+  logic [QUEUE_AW-1:0] issue_ptr;
+  logic [QUEUE_AW-1:0] take_ptr;
+  logic [QUEUE_AW-1:0] answer_ptr;
+  logic [OPEN_W-1:0] reads_open;
+  logic [3:0] beat_index;
+  logic ar_take;
+
+  assign ar_take = ar_valid && ar_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_ptr  <= '0;
+      take_ptr   <= '0;
+      answer_ptr <= '0;
+      reads_open <= '0;
+      beat_index <= '0;
+    end else begin
+      if (issue) begin
+        issued_client[issue_ptr] <= grant_index;
+        issue_ptr <= issue_ptr + QUEUE_AW'(1);
+      end
+      if (ar_take) begin
+        taken_len[take_ptr] <= ar_len[3:0];
+        take_ptr <= take_ptr + QUEUE_AW'(1);
+      end
+      if (r_valid) begin
+        beat_index <= r_last ? 4'd0 : beat_index + 4'd1;
+        if (r_last) begin
+          answer_ptr <= answer_ptr + QUEUE_AW'(1);
+        end
+      end
+      reads_open <= reads_open + OPEN_W'(ar_take) - OPEN_W'(r_valid && r_last);
+    end
+  end
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reads_open + OPEN_W'(ar_valid)) <= OPEN_W'(16));
+
+  // Every R beat belongs to an open burst, which ends with RLAST after LEN+1
+  // beats. This checks the slave as much as the engine.
+  a_r_open :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (reads_open != '0));
+
+  a_r_length :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |->
+      (r_last == (beat_index == taken_len[answer_ptr])));
+
+  // Each beat reaches the client of the burst it answers
+  logic [CLIENT_W-1:0] answer_client;
+  logic answer_last;
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      answer_client <= issued_client[answer_ptr];
+      answer_last   <= r_last;
+    end
+  end
+
+  a_route :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> ($past(
+      r_valid
+  ) && (beat_client == answer_client)));
+
+  a_last_on_rlast :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat_valid && beat_last) |-> answer_last);
+
+  // Every error beat reaches the fault path once
+  a_err_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) |-> (err == $past(
+      r_valid && r_resp[1], 2
+  )));
+
+  // Bus beats owed to each client, so no burst outruns the room it asked for
+  logic [CLIENTS-1:0][OWED_W-1:0] owed;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_owed
+    logic [OWED_W-1:0] asked;
+    logic [OWED_W-1:0] granted;
+
+    assign asked = (req_valid[c] && req_ready[c]) ?
+        ((OWED_W'(req_words[c]) + OWED_W'(req_addr[c][3:2]) + OWED_W'(3)) >> 2) : '0;
+    assign granted = (issue && (grant_index == CLIENT_W'(c))) ? OWED_W'(grant_len) : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        owed[c] <= '0;
+      end else begin
+        owed[c] <= owed[c] + asked - granted;
+      end
+    end
+
+    a_credit :
+    assert property (@(posedge clk) disable iff (!rst_n) granted <= owed[c]);
+
+    a_credit_spent :
+    assert property (@(posedge clk) disable iff (!rst_n) req_ready[c] |-> (owed[c] == '0));
+  end
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |->
+      ((reads_open == '0) && !ar_valid && (owed == '0)));
 
   // A request cut at a 4 KiB page with more beats to follow
   logic [CLIENTS-1:0] page_cut;

@@ -4,7 +4,8 @@ module sn_dma_wr_chk
 #(
     parameter int CLIENTS = 3,
     parameter int CLIENT_W = 2,
-    parameter int PTR_W = 6
+    parameter int PTR_W = 6,
+    localparam int QUEUE_ENTRY_W = ADDR_W - 4 + 4 + 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,17 @@ module sn_dma_wr_chk
     input logic resp_valid,
     input logic resp_token,
     input logic resp_row,
-    input logic idle
+    input logic idle,
+
+    input logic [CLIENTS-1:0] data_valid,
+    input logic [CLIENTS-1:0] data_ready,
+    input logic aw_valid,
+    input logic aw_ready,
+    input logic [7:0] aw_len,
+    input logic w_valid,
+    input logic w_ready,
+    input logic w_last,
+    input logic [QUEUE_ENTRY_W-1:0] queue_head
 );
 
   logic [PTR_W-1:0] filled;
@@ -75,6 +86,116 @@ module sn_dma_wr_chk
   // sn_cmd reads the counts once the path is idle
   a_report_before_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (resp_token || resp_row) |-> !idle);
+
+  // AW, W and B on the bus
+  localparam int QUEUE_DEPTH = 32;
+  localparam int QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int OPEN_W = 7;
+  localparam int FILL_W = 8;
+
+  logic aw_held;
+  logic aw_new;
+  logic aw_take;
+  logic w_take;
+  logic [4:0] aw_beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+    end else begin
+      aw_held <= aw_valid && !aw_ready;
+    end
+  end
+
+  assign aw_new   = aw_valid && !aw_held;
+  assign aw_take  = aw_valid && aw_ready;
+  assign w_take   = w_valid && w_ready;
+  assign aw_beats = 5'(aw_len[3:0]) + 5'd1;
+
+  // Client beats not yet covered by an AW. A flush drops them.
+  logic [FILL_W-1:0] buffered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      buffered <= '0;
+    end else begin
+      buffered <= buffered + FILL_W'((data_valid & data_ready) != '0) -
+          (aw_new ? FILL_W'(aw_beats) : '0);
+    end
+  end
+
+  a_aw_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> (FILL_W'(aw_beats) <= buffered));
+
+  // Lengths and kinds of the bursts on AW, in order
+  logic [3:0] taken_len[QUEUE_DEPTH];
+  logic [1:0] taken_kind[QUEUE_DEPTH];
+  logic [1:0] loaded_kind;
+  logic [QUEUE_AW-1:0] take_ptr;
+  logic [QUEUE_AW-1:0] w_ptr;
+  logic [QUEUE_AW-1:0] b_ptr;
+  logic [3:0] w_index;
+  logic [OPEN_W-1:0] w_open;
+  logic [OPEN_W-1:0] b_open;
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      loaded_kind <= {queue_head[2], queue_head[1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_ptr <= '0;
+      w_ptr <= '0;
+      b_ptr <= '0;
+      w_index <= '0;
+      w_open <= '0;
+      b_open <= '0;
+    end else begin
+      if (aw_take) begin
+        taken_len[take_ptr] <= aw_len[3:0];
+        taken_kind[take_ptr] <= loaded_kind;
+        take_ptr <= take_ptr + QUEUE_AW'(1);
+      end
+      if (w_take) begin
+        w_index <= w_last ? 4'd0 : w_index + 4'd1;
+        if (w_last) begin
+          w_ptr <= w_ptr + QUEUE_AW'(1);
+        end
+      end
+      if (b_valid) begin
+        b_ptr <= b_ptr + QUEUE_AW'(1);
+      end
+      w_open <= w_open + OPEN_W'(aw_take) - OPEN_W'(w_take && w_last);
+      b_open <= b_open + OPEN_W'(aw_take) - OPEN_W'(b_valid);
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> (w_open != '0));
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |->
+      (w_last == (w_index == taken_len[w_ptr])));
+
+  // Every B is reported once, with the kind of its burst
+  logic [1:0] answered_kind;
+
+  always_ff @(posedge clk) begin
+    if (b_valid) begin
+      answered_kind <= taken_kind[b_ptr];
+    end
+  end
+
+  a_b_report :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      b_valid
+  ) |-> ({resp_token, resp_row} == answered_kind));
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |->
+      ((b_open == '0) && (w_open == '0) && !aw_valid && !w_valid && (buffered == '0)));
 
   c_report_in_drain :
   cover property (@(posedge clk) disable iff (!rst_n) draining && (resp_token || resp_row));

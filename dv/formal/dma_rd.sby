@@ -1,0 +1,31 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 10
+bmc: mode bmc
+bmc: depth 22
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-implicit-memories --top dma_rd_formal -G CLIENTS=2 sn_pkg.sv sn_fifo.sv sn_dma_arb.sv sn_dma_rd.sv dma_rd_formal.sv
+prep -top dma_rd_formal
+flatten
+opt -full
+techmap
+opt -fast
+opt_clean -purge
+
+[files]
+rtl/pkg/sn_pkg.sv
+rtl/common/sn_fifo.sv
+rtl/dma/sn_dma_arb.sv
+rtl/dma/sn_dma_rd.sv
+dv/formal/dma_rd_formal.sv

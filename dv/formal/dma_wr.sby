@@ -1,0 +1,29 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --no-implicit-memories --top dma_wr_formal -G CLIENTS=2 sn_pkg.sv sn_fifo.sv sn_ram_tp.sv sn_dma_arb.sv sn_dma_wr.sv dma_wr_formal.sv
+prep -top dma_wr_formal
+flatten
+opt -full
+techmap
+opt -fast
+opt_clean -purge
+
+[files]
+rtl/pkg/sn_pkg.sv
+rtl/common/sn_fifo.sv
+rtl/common/sn_ram_tp.sv
+rtl/dma/sn_dma_arb.sv
+rtl/dma/sn_dma_wr.sv
+dv/formal/dma_wr_formal.sv
