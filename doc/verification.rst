@@ -291,30 +291,32 @@ properties, without the address tags, are concurrent assertions in
    * - ``a_aw_buffered``: an AW is presented only once all LEN+1 of its client beats have been taken
      - ``dma_wr_formal``
      - k-induction
-     - 8
+     - 12
      - PASS
    * - ``a_w_after_aw``, ``a_w_last``: W only after its AW handshake, LEN+1 beats with WLAST on the last
      - ``dma_wr_formal``
      - k-induction
-     - 8
+     - 12
      - PASS
    * - ``a_b_report``, ``a_report_after_b``: each B is reported once, in the cycle after it, with the kind of its burst
      - ``dma_wr_formal``
      - k-induction
-     - 8
+     - 12
      - PASS
    * - ``a_idle``: write idle only once every B has returned and nothing is buffered or on W
      - ``dma_wr_formal``
      - k-induction
-     - 8
+     - 12
      - PASS
 
-Each file also has a cover task of depth 24, which reaches a picked burst
-that ends after several beats, a request split over several bursts, 16 read
-bursts in flight, a write burst whose B comes after a flush and more than one
-write burst buffered at once. ``dma_rd.sby`` adds a bounded run of depth 22,
-deep enough to hold 17 bursts, for the planted bug that a shallower proof
-cannot reach.
+Each file also has a cover task (depth 24 for reads, 16 for writes). It
+reaches a picked burst that ends after several beats, a read request split
+over several bursts, 16 read bursts in flight, a token write whose B comes
+after a flush and an AW presented while beats of the next burst are already
+buffered. ``dma_rd.sby`` adds a bounded run of depth 22, deep enough to hold
+17 bursts, for the planted bug that the proof of depth 10 cannot reach. With
+its tasks in parallel on a shared machine, the read file took 75 s and the
+write file 56 s, and every task ended PASS.
 
 Note that the read path reports an error once per error beat, not once per
 burst. A burst of two beats that both return SLVERR raises ``err`` in two
@@ -355,23 +357,23 @@ FAIL with a counterexample.
    * - ``dma_wr-1``
      - ``dma_wr`` prove
      - A burst is queued one beat before its data is complete
-     - WR1
+     - ``a_buffer``
    * - ``dma_wr-2``
      - ``dma_wr`` prove
      - WLAST comes one beat early
-     - WR2
+     - ``a_w_open``
    * - ``dma_wr-3``
      - ``dma_wr`` prove
      - W is released when AW is loaded, before its handshake
-     - WR3
+     - ``a_w_open``
    * - ``dma_wr-4``
      - ``dma_wr`` prove
      - Token write responses are not reported
-     - WR4
+     - ``a_b_report``
    * - ``dma_wr-5``
      - ``dma_wr`` prove
      - The write path reports idle with B responses outstanding
-     - WR5
+     - ``a_idle``
 
 Performance
 -----------

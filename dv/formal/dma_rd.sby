@@ -12,13 +12,18 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+# yices stops with a solver error when it writes an induction trace of this
+# gate-level model, which turns a failed proof into an error, so proofs use bitwuzla
+prove: smtbmc bitwuzla
+bmc: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang --no-implicit-memories --top dma_rd_formal -G CLIENTS=2 sn_pkg.sv sn_fifo.sv sn_dma_arb.sv sn_dma_rd.sv dma_rd_formal.sv
 prep -top dma_rd_formal
 flatten
 opt -full
+# On gates the unused bits of wide queue entries and data drop out
 techmap
 opt -fast
 opt_clean -purge

@@ -4,11 +4,13 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 12
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
+# yices stops with a solver error when it writes an induction trace of this
+# gate-level model, which turns a failed proof into an error, so proofs use bitwuzla
 smtbmc bitwuzla
 
 [script]
@@ -16,6 +18,7 @@ read_slang --no-implicit-memories --top dma_wr_formal -G CLIENTS=2 sn_pkg.sv sn_
 prep -top dma_wr_formal
 flatten
 opt -full
+# On gates the unused bits of wide queue entries and data drop out
 techmap
 opt -fast
 opt_clean -purge

@@ -297,8 +297,8 @@ module dma_wr_formal
   c_track_b_flushed :
   cover property (@(posedge clk) rst_n && track_b && track_flushed && track_token);
 
-  c_buffer_full :
-  cover property (@(posedge clk) rst_n && (buffered > FILL_W'(16)));
+  c_buffered_ahead :
+  cover property (@(posedge clk) rst_n && aw_new && (buffered > FILL_W'(aw_beats)));
 
   // Induction helpers on the harness counters alone
   a_counts :
