@@ -226,9 +226,9 @@ and B only once the last W beat of a burst has gone.
 
 The AR and AW channels carry no client, so the harnesses tag each request by
 its address. The top address bit names the client, and on the write side the
-next bit marks a token write. Routing never looks above the page offset, so
-the tags change no decision, and they let the harness tell on the bus which
-client a burst belongs to. To keep the state small we also hold addresses in
+next bit marks a token write. No decision in either path looks at address
+bits above the 4 KiB page offset, so the tags change none, and they let the
+harness tell on the bus which client a burst belongs to. To keep the state small we also hold addresses in
 the low 64 KiB below the tags, reads to at most 128 words and writes to at
 most 40 beats. That still gives requests of three bursts and 4 KiB splits.
 The queues keep their built depths (16 bursts in flight, 4 collected write
@@ -248,7 +248,8 @@ changes. The queue entries are read at fixed indices through
 ``--no-implicit-memories``, and the design is mapped to gates before the
 proof, so unused fields of each entry fall out of the model. The same
 properties, without the address tags, are concurrent assertions in
-``sn_dma_rd_chk`` and ``sn_dma_wr_chk`` and run in every simulation.
+``sn_dma_rd_chk`` and ``sn_dma_wr_chk``, so they also run in the ``dma`` unit
+test and every top-level test.
 
 .. list-table::
    :header-rows: 1

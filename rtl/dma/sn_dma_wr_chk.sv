@@ -138,6 +138,9 @@ module sn_dma_wr_chk
   logic [OPEN_W-1:0] w_open;
   logic [OPEN_W-1:0] b_open;
 
+  // The kind (token, row) is read from the burst queue, so this follows it
+  // through the response path but cannot catch a wrong tag. The formal
+  // harness checks the tags against the request.
   always_ff @(posedge clk) begin
     if (aw_load) begin
       loaded_kind <= {queue_head[2], queue_head[1]};
