@@ -1,4 +1,5 @@
 rtl/att/sn_att_chk.sv
+rtl/cmd/sn_cmd_abort_chk.sv
 rtl/cmd/sn_cmd_fault_chk.sv
 rtl/cmd/sn_cmd_job_chk.sv
 rtl/cmd/sn_cmd_layer_chk.sv
