@@ -211,6 +211,126 @@ one lane, because the lanes are identical copies that share only the
 per-vector divisor state. The same comparison runs in Verilator over every
 12-bit numerator and every divisor from 1 to 4095 on all eight lanes.
 
+Abort progress
+~~~~~~~~~~~~~~
+
+The abort group (``dv/formal/abort.sby``) checks that an abort empties the bus
+and ends the job with its status block. ``abort_formal.sv`` runs ``sn_cmd`` and
+``sn_dma`` as built, at capacities C 4, H 1, F 16 and P_ROPE 4, and drives the
+ring registers and the abort pulse of ``sn_ring_if`` directly. The datapath is
+cut at the operation interfaces. Each of the six units is a free model that
+takes operations, raises ``done`` or ``fault`` only while it holds one, and is
+emptied by ``job.flush``. The two epilogue sinks answer ``last_done`` in the
+same way. The bus clients of wld, head and spm request freely while their unit
+holds an operation and are quiet from the cycle after the flush, which is what
+the real units do. Client reads are at most 8 words and client writes at most
+2 beats. Every read returns the words of a small descriptor (L 1, H 1, F 16,
+V 64, C 2) with MODE, KV_EN, P and N partly free, so token reads see those
+words too and can give a bad token. Response codes are free, so bus errors can
+meet the abort.
+
+The AXI slave (``abort_slave.sv``) answers in order. ``READY_WAIT`` bounds the
+cycles from a valid to its ready on AR, AW and W, and ``RESP_WAIT`` bounds the
+cycles an owed R beat or B response can be held back. With both at zero the
+slave is always ready and presents each beat or response in the cycle after
+it is owed, which is the slave of every task except ``fetch``.
+
+``abort_dma_formal.sv`` takes ``sn_dma`` alone with all seven clients free up to
+one flush, and quiet after it. This is where outstanding bursts of several
+clients meet the flush, because the clients can load the bus from the first
+cycle after reset instead of waiting for the descriptor and the shape.
+
+Every run is a bounded model check from reset (step 0), so it covers the aborts
+or flushes that come early enough for the limit to elapse inside the depth.
+The abort age is 1 in the cycle after the ``ring.abort`` pulse, and the flush
+age is 1 in the cycle after the flush. The last descriptor beat reaches
+``sn_cmd`` in step 11 at the earliest, so the ``top`` task checks aborts in
+steps 12 and 13. The ``drain`` task checks every completion after an abort up
+to step 29, and the ``dma`` task checks flushes up to step 6. A planted bug
+makes each of them fail, and the cover task reaches a flush with both read
+and write bursts open in step 6. The drain properties run in their own task at
+depth 30, because all three properties in one run at depth 33 took 240 s of
+CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness and task
+     - Mode and depth
+     - Result as run
+   * - An abort while busy is followed by ``ring.complete`` by age 18
+       (``a_abort_in_time``)
+     - ``abort_formal.sv``, ``top``
+     - BMC, depth 33
+     - PASS
+   * - At the ``ring.complete`` that ends an abort no read or write burst is
+       open on AXI and the status write was accepted (``a_abort_drained``),
+       and no AW follows the status write (``a_abort_status_last``)
+     - ``abort_formal.sv``, ``drain``
+     - BMC, depth 30
+     - PASS
+   * - ``a_abort_in_time`` with aborts also allowed during the descriptor
+       fetch, slave waits 1 and 2
+     - ``abort_formal.sv``, ``fetch``
+     - BMC, depth 24, ``expect fail``
+     - FAIL at step 22, the known issue below
+   * - After a flush ``rd_idle`` and ``wr_idle`` are high by age 14
+       (``a_flush_in_time``), and after the flush each of them high means no
+       read (``a_read_idle_empty``) or write (``a_write_idle_empty``) burst is
+       open on AXI
+     - ``abort_dma_formal.sv``, ``dma``
+     - BMC, depth 21
+     - PASS
+   * - A flush with read and write bursts open (``c_flush_busy``)
+     - ``abort_dma_formal.sv``, ``dma_cover``
+     - Cover, depth 12
+     - Reached in step 6
+
+An abort that arrives before the last descriptor beat has reached ``sn_cmd``
+hangs the ring. The fault collector takes the abort while ``fetching``, and
+the flush that follows drops the descriptor read in ``sn_dma`` (the request
+slot if its burst was not yet issued, the beats otherwise). ``R_FETCH_DATA``
+waits for a last beat that never comes, so the job never writes its status
+block and ``BUSY`` stays high. In the shortest trace the pulse comes in
+``R_ADDR``, the read request is accepted in the next cycle and the flush drops
+it one cycle later, before its AR. The ``top`` task keeps such aborts out with
+an assumption on ``sn_ring_if`` and the cmd read client, and the ``fetch`` task
+keeps the hang visible with ``expect fail``. None of the top-level abort tests
+writes ``ABORT`` during a fetch.
+
+The same three properties run in simulation in every top-level test through
+``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
+specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
+must come within 1,999 cycles of the write. The 90 tests selected by
+``run_top.py -k abort`` passed with the checker in place. On a copy with the
+limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
+checker does see the aborts of these tests.
+
+The planted bugs below are deliberate test bugs from ``dv/formal/planted.tsv``,
+each applied to a copy of the tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Task
+     - Change
+     - Result as run
+   * - ``abort-1``
+     - ``top``
+     - The collector never issues the flush, so the ring never leaves
+       ``R_DRAIN``
+     - FAIL at step 30
+   * - ``abort-2``
+     - ``dma``
+     - ``wr_idle`` ignores the write path
+     - FAIL at step 6
+   * - ``abort-3``
+     - ``drain``
+     - ``R_STATUS_WAIT`` completes without waiting for the status response
+     - FAIL at step 21
+
 Performance
 -----------
 
