@@ -321,7 +321,7 @@ each applied to a copy of the tree.
      - ``top``
      - The collector never issues the flush, so the ring never leaves
        ``R_DRAIN``
-     - FAIL at step 30
+     - FAIL at step 31
    * - ``abort-2``
      - ``dma``
      - ``wr_idle`` ignores the write path
