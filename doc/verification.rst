@@ -296,8 +296,16 @@ block and ``BUSY`` stays high. In the shortest trace the pulse comes in
 ``R_ADDR``, the read request is accepted in the next cycle and the flush drops
 it one cycle later, before its AR. The ``top`` task keeps such aborts out with
 an assumption on ``sn_ring_if`` and the cmd read client, and the ``fetch`` task
-keeps the hang visible with ``expect fail``. None of the top-level abort tests
-writes ``ABORT`` during a fetch.
+keeps the hang visible with ``expect fail``. The top-level abort tests all
+pass, so none of them writes ``ABORT`` inside that window.
+
+The same hang follows a descriptor read error without any abort. We checked
+this once with a property that is not part of the group (after a flush,
+``fetching`` must fall within 8 cycles), at slave waits 1 and 2. In its trace
+the first descriptor beat returns SLVERR, the slave holds the next beats back
+by two cycles each, and the flush raised by the error drops them, so the ring
+stays in ``R_FETCH_DATA`` with code AXI_SLVERR and never writes the status
+block.
 
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
