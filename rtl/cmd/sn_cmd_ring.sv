@@ -3,7 +3,7 @@
 // A slot is taken when the ring is enabled and head differs from tail. The
 // status block goes out only once both bus directions are idle, so it lands
 // behind every data write of the job, and the completion waits for its own
-// write response.
+// write response. A fault during the fetch ends it at once and goes to the drain.
 module sn_cmd_ring
   import sn_pkg::*;
 #(
@@ -124,6 +124,7 @@ module sn_cmd_ring
   logic [2:0] settle;
   code_e code;
   logic status_err;
+  logic fetch_stopped;
 
   // Checks
   logic ok_mode;
@@ -193,7 +194,7 @@ module sn_cmd_ring
 
   // Bus requests
   assign fetching = (state == R_FETCH_REQ) || (state == R_FETCH_DATA);
-  assign rd_req_valid = (state == R_FETCH_REQ);
+  assign rd_req_valid = (state == R_FETCH_REQ) && !fault;
   assign rd_req_addr = slot_addr;
   assign rd_req_words = DMA_WORDS_W'(DESC_WORDS);
 
@@ -219,17 +220,36 @@ module sn_cmd_ring
       state <= R_IDLE;
       code <= CODE_NONE;
       status_err <= 1'b0;
+      fetch_stopped <= 1'b0;
       complete_ring_err <= 1'b0;
     end else begin
       case (state)
         R_IDLE:
         if (clear) begin
           status_err <= 1'b0;
+          fetch_stopped <= 1'b0;
           state <= R_ADDR;
         end
         R_ADDR: state <= R_FETCH_REQ;
-        R_FETCH_REQ: if (rd_req_ready) state <= R_FETCH_DATA;
-        R_FETCH_DATA: if (rd_data_valid && rd_data_last) state <= R_FETCH_END;
+
+        // A fault ends the fetch at once. The flush that follows drops what
+        // is left of the read, and R_DRAIN waits for sn_dma to go idle.
+        R_FETCH_REQ: begin
+          if (fault) begin
+            fetch_stopped <= 1'b1;
+            state <= R_DRAIN;
+          end else if (rd_req_ready) begin
+            state <= R_FETCH_DATA;
+          end
+        end
+        R_FETCH_DATA: begin
+          if (fault) begin
+            fetch_stopped <= 1'b1;
+            state <= R_DRAIN;
+          end else if (rd_data_valid && rd_data_last) begin
+            state <= R_FETCH_END;
+          end
+        end
         R_FETCH_END: state <= fault ? R_DRAIN : R_CHECK;
         R_CHECK: state <= R_DECIDE;
         R_DECIDE: begin
@@ -240,7 +260,13 @@ module sn_cmd_ring
           code <= CODE_OK;
           if (job_done || fault) state <= R_DRAIN;
         end
-        R_DRAIN: if (settle == '0 && dma_rd_idle && dma_wr_idle) state <= R_STATUS_REQ;
+
+        // No job traffic can follow a fault in the fetch, so we skip the
+        // settle time there and wait only for the flush and an idle sn_dma.
+        R_DRAIN:
+        if ((settle == '0 || fetch_stopped && !flush_pending) && dma_rd_idle && dma_wr_idle) begin
+          state <= R_STATUS_REQ;
+        end
         R_STATUS_REQ: if (wr_req_ready) state <= R_STATUS_DATA;
         R_STATUS_DATA: if (wr_data_ready) state <= R_STATUS_GAP;
         R_STATUS_GAP: state <= R_STATUS_WAIT;

@@ -17,7 +17,8 @@ module sn_cmd_ring_chk
     input logic fetching,
     input logic job_start,
     input logic desc_ok,
-    input logic fault
+    input logic fault,
+    input logic flush_pending
 );
 
   a_complete_busy :
@@ -42,6 +43,9 @@ module sn_cmd_ring_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid |-> (wr_strb == '1));
   a_fetch_only :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> fetching);
+  // The flush drops the descriptor read, so the fetch must be over by then
+  a_fetch_before_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) fetching |-> !(fault && !flush_pending));
   a_start_checked :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> (desc_ok && !fault));
 
