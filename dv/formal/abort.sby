@@ -12,7 +12,6 @@ drain: mode bmc
 drain: depth 30
 fetch: mode bmc
 fetch: depth 24
-fetch: expect fail
 dma: mode bmc
 dma: depth 21
 dma_cover: mode cover

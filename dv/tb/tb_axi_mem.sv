@@ -48,6 +48,8 @@ module tb_axi_mem
     int unsigned beats;
     int unsigned beat;
     logic [1:0] resp;
+    logic [31:0] err_first;
+    logic [31:0] err_last;
     longint unsigned due;
   } burst_t;
 
@@ -61,6 +63,7 @@ module tb_axi_mem
     logic [31:0] first;
     logic [31:0] last;
     bit on_read;
+    bit by_beat;
     int remaining;
   } fault_t;
 
@@ -135,7 +138,8 @@ module tb_axi_mem
       fault.resp = words[0] == "DECERR" ? RESP_DECERR : RESP_SLVERR;
       fault.first = 32'(hex_value(words[1]));
       fault.last = 32'(hex_value(words[2]));
-      fault.on_read = words[3] == "R";
+      fault.on_read = words[3] == "R" || words[3] == "RBEAT";
+      fault.by_beat = words[3] == "RBEAT";
       fault.remaining = words.size() > 4 ? int'(decimal_value(words[4])) : -1;
       faults.push_back(fault);
       $display("[axi_mem] %s on %s bursts touching %08h..%08h%s", words[0], words[3], fault.first,
@@ -151,20 +155,35 @@ module tb_axi_mem
 
   // Every fault range is inclusive at both ends. A counted fault expires after
   // answering that many bursts, so a later job can read the same bytes cleanly.
-  function automatic logic [1:0] burst_resp(logic [31:0] address, int unsigned beats, bit on_read);
+  // An RBEAT fault answers only the beats inside its range, the others of the
+  // burst get OKAY.
+  function automatic logic [1:0] burst_resp(logic [31:0] address, int unsigned beats, bit on_read,
+                                            output logic [31:0] err_first,
+                                            output logic [31:0] err_last);
     longint unsigned first = longint'(address);
     longint unsigned last = first + 16 * beats - 1;
+    err_first = '0;
+    err_last  = '1;
     foreach (faults[i]) begin
       if (faults[i].on_read != on_read || faults[i].remaining == 0) continue;
       if (last < longint'(faults[i].first) || first > longint'(faults[i].last)) continue;
       if (faults[i].remaining > 0) faults[i].remaining--;
       fault_hits++;
+      if (faults[i].by_beat) begin
+        err_first = faults[i].first;
+        err_last  = faults[i].last;
+      end
       $display("[axi_mem] cycle %0d: %s burst at %08h answered with %s", cycle,
                string'(on_read ? "read" : "write"), address,
                string'(faults[i].resp == RESP_DECERR ? "DECERR" : "SLVERR"));
       return faults[i].resp;
     end
     return RESP_OKAY;
+  endfunction
+
+  function automatic bit beat_in_fault(burst_t burst);
+    logic [31:0] address = burst.address + 16 * burst.beat;
+    return address + 15 >= burst.err_first && address <= burst.err_last;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -209,7 +228,7 @@ module tb_axi_mem
         burst.address = araddr;
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
-        burst.resp = burst_resp(araddr, burst.beats, 1'b1);
+        burst.resp = burst_resp(araddr, burst.beats, 1'b1, burst.err_first, burst.err_last);
         burst.due = cycle + rd_lat + (lat_jitter == 0 ? 0 : $urandom % (lat_jitter + 1));
         if (burst.due < last_read_due) burst.due = last_read_due;
         last_read_due = burst.due;
@@ -228,7 +247,7 @@ module tb_axi_mem
         if (read_queue.size() != 0 && read_queue[0].due <= cycle && !chance(r_gap_pct)) begin
           burst = read_queue[0];
           rdata  <= peek(burst.address + 16 * burst.beat);
-          rresp  <= burst.resp;
+          rresp  <= beat_in_fault(burst) ? burst.resp : RESP_OKAY;
           rlast  <= burst.beat + 1 == burst.beats;
           rvalid <= 1'b1;
         end else begin
@@ -242,7 +261,7 @@ module tb_axi_mem
         burst.address = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.beat = 0;
-        burst.resp = burst_resp(awaddr, burst.beats, 1'b0);
+        burst.resp = burst_resp(awaddr, burst.beats, 1'b0, burst.err_first, burst.err_last);
         burst.due = 0;
         write_queue.push_back(burst);
         write_bursts++;

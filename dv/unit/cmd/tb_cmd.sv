@@ -146,6 +146,7 @@ module tb_cmd;
     int words;
     longint due;
     bit reported;
+    bit dropped;
   } rd_req_t;
 
   typedef struct {
@@ -211,8 +212,10 @@ module tb_cmd;
   int flushes;
 
   // Bus knobs. A stalled AW keeps bursts queued, and a flush drops the queued
-  // ones unless flush_keeps_queued is set.
+  // ones unless flush_keeps_queued is set. rd_beat_gap holds each read beat
+  // back by that many cycles after the one before it.
   bit aw_stall;
+  int rd_beat_gap;
   bit flush_keeps_queued;
   int b_lat_min;
   int b_lat_max;
@@ -220,7 +223,7 @@ module tb_cmd;
   op_t head_done_op;
   desc_t cur;
 
-  assign dma_rd.req_ready  = rd_ready_q;
+  assign dma_rd.req_ready  = rd_ready_q && !dma_ctl.flush;
   assign dma_wr.req_ready  = wr_ready_q;
   assign dma_wr.data_ready = data_ready_q;
   assign dma_ctl.rd_idle   = (rd_count == 0);
@@ -341,6 +344,7 @@ module tb_cmd;
         entry.words = int'(dma_rd.req_words);
         entry.due = cycle + longint'($urandom_range(MAX_LATENCY, 4));
         entry.reported = 1'b0;
+        entry.dropped = 1'b0;
         rd_queue.push_back(entry);
         rd_log_addr.push_back(entry.addr);
         rd_log_words.push_back(entry.words);
@@ -351,6 +355,10 @@ module tb_cmd;
         rd_reqs <= rd_reqs + 1;
         rd_delta += 1;
       end
+
+      // Like sn_dma, a flush drops every read beat not yet handed out. The
+      // bursts still drain, so rd_idle stays low until they are done.
+      if (dma_ctl.flush) foreach (rd_queue[i]) rd_queue[i].dropped = 1'b1;
 
       // Read data, realigned to word 0
       if (rd_queue.size() != 0 && cycle >= rd_queue[0].due && $urandom_range(3, 0) != 0) begin
@@ -366,10 +374,12 @@ module tb_cmd;
           end
         end
         last = (4 * (rd_beat + 1) >= rd_queue[0].words);
-        dma_rd.data_valid <= 1'b1;
-        dma_rd.data <= beat;
-        dma_rd.data_last <= last;
-        dma_rd.data_err <= read_err;
+        if (!rd_queue[0].dropped) begin
+          dma_rd.data_valid <= 1'b1;
+          dma_rd.data <= beat;
+          dma_rd.data_last <= last;
+          dma_rd.data_err <= read_err;
+        end
         if (read_err && !rd_queue[0].reported) begin
           dma_ctl.err <= 1'b1;
           dma_ctl.err_code <= rd_err_code;
@@ -384,6 +394,7 @@ module tb_cmd;
           rd_delta -= 1;
         end else begin
           rd_beat <= rd_beat + 1;
+          rd_queue[0].due = cycle + longint'(rd_beat_gap);
         end
       end
 
@@ -1437,6 +1448,7 @@ module tb_cmd;
     rd_err_code = CODE_AXI_SLVERR;
     wr_err_code = CODE_AXI_DECERR;
     aw_stall = 1'b0;
+    rd_beat_gap = 0;
     flush_keeps_queued = 1'b0;
     b_lat_min = 3;
     b_lat_max = MAX_LATENCY;
@@ -1722,6 +1734,25 @@ module tb_cmd;
     run_good(make_desc(0, 16, 3, 1, 1, 1, 16, 64), random_heads(1, 64));
     $display("descriptor read error");
 
+    // SLVERR on the second descriptor beat with the last beat held back, so
+    // the flush drops it before the ring sees it
+    d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
+    slot = tail;
+    rd_err_lo = RING_BASE + 64 * slot + 16;
+    rd_err_hi = RING_BASE + 64 * slot + 32;
+    rd_err_code = CODE_AXI_SLVERR;
+    rd_beat_gap = 8;
+    want_main.delete();
+    post(d);
+    wait_done(done, 10_000);
+    expect_status(slot, done, CODE_AXI_SLVERR, RING_BASE + 64 * slot, 1'b1, 0, 0, 1'b1);
+    if (seen_main.size() != 0 || wr_reqs != 1) $fatal(1, "traffic after a descriptor error");
+    rd_err_lo   = 0;
+    rd_err_hi   = 0;
+    rd_beat_gap = 0;
+    run_good(make_desc(0, 16, 3, 1, 1, 1, 16, 64), random_heads(1, 64));
+    $display("descriptor read error with held beats");
+
     // Status write error: the job's own code with the ring error flag
     d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
     slot = tail;
@@ -1917,9 +1948,31 @@ module tb_cmd;
     ring.abort = 1'b0;
     wait_done(done, ABORT_LIMIT);
     expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, 0, 1'b1);
-    if (seen_main.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
+
+    // An abort this early may come before the descriptor read request is
+    // taken, and then there is no read at all
+    if (seen_main.size() != 0 || rd_reqs > 1 || wr_reqs != 1)
       $fatal(1, "traffic after an abort during the descriptor fetch");
     $display("abort during the descriptor fetch");
+
+    // Abort with the descriptor read taken and its beats held back
+    d = make_desc(0, 16, 5, 2, 1, 1, 16, 64);
+    slot = tail;
+    rd_beat_gap = 8;
+    want_main.delete();
+    post(d);
+    while (rd_reqs == 0) @(negedge clk);
+    tick(2);
+    ring.abort = 1'b1;
+    @(negedge clk);
+    ring.abort = 1'b0;
+    wait_done(done, ABORT_LIMIT);
+    expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, 0, 1'b1);
+    if (seen_main.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
+      $fatal(1, "traffic after an abort with the descriptor read outstanding");
+    rd_beat_gap = 0;
+    run_good(make_desc(0, 16, 5, 2, 1, 1, 16, 64), random_heads(2, 64));
+    $display("abort with the descriptor read outstanding");
 
     // K/V cache at C = 16: P below C, P = C - 1 and P above C, each long
     // enough to slide, then sampled, two layers, T = 1 and fills of more
