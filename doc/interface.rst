@@ -446,13 +446,15 @@ reports ``SCORED`` = 2, whether or not the fourth row was written.
 Ring access errors
 ~~~~~~~~~~~~~~~~~~
 
-When the descriptor read itself returns SLVERR or DECERR, the engine writes a
-status block with the matching code and the slot address as detail, records
-the code with ``RING_ERR`` set in the error log (if the log is empty), raises
-``IRQ_STATUS.ERROR``, advances the head and goes on with the next slot. When the status write returns an error, the code the block
-would have carried is recorded in ``ERR_CODE`` with ``RING_ERR`` set (if the log
-is empty), ``IRQ_STATUS.ERROR`` is raised and the head advances as usual. The
-ring never halts on its own, so a host sleeping on ``irq`` always wakes, and a
+When the descriptor read itself returns SLVERR or DECERR on any of its beats,
+the engine drops the rest of the read and writes a status block with the
+matching code and the slot address as detail. It records the code with
+``RING_ERR`` set in the error log (if the log is empty), raises
+``IRQ_STATUS.ERROR``, advances the head and goes on with the next slot. When
+the status write returns an error, the code the block would have carried is
+recorded in ``ERR_CODE`` with ``RING_ERR`` set (if the log is empty),
+``IRQ_STATUS.ERROR`` is raised and the head advances as usual. The ring never
+halts on its own, so a host sleeping on ``irq`` always wakes, and a
 job is never run twice.
 
 Model image
@@ -752,6 +754,11 @@ Where requests meet
    * - ``ABORT`` in the same cycle as a job's own end
      - The job ends with whichever was first detected. The status block shows
        exactly one code
+   * - ``ABORT`` while the descriptor is read
+     - The rest of the descriptor read is dropped and the descriptor is not
+       checked. The status block in the slot holds ABORTED with ``GENERATED``,
+       ``SCORED`` and ``DETAIL`` zero, ``RING_ERR`` stays clear, and the head
+       advances as after any job
    * - ``ENABLE`` cleared and set again while a job runs
      - The job runs on and the ring continues
    * - ``IRQ_STATUS`` write-1-to-clear in the cycle a bit is set

@@ -201,9 +201,11 @@ on. It connects ``sn_top`` to an AXI4 memory model with configurable latency,
 jitter, backpressure on every ready, gaps in R and delayed B, and error
 responses on chosen address ranges. The memory model checks the AXI rules
 that ``interface.rst`` states (INCR, 16-byte beats, at most 16 beats, no 4 KiB
-crossing, stable payloads, nothing valid during reset). APB4 tasks run
-``apb.txt``, a cycle watchdog bounds each test, and the scoreboard compares
-every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
+crossing, stable payloads, nothing valid during reset). An error range in a
+case's ``errors.txt`` answers every beat of a burst that touches it, or with
+``RBEAT`` in place of ``R`` only the read beats inside it, so an error can land
+on a later beat of a burst. APB4 tasks run ``apb.txt``, a cycle watchdog
+bounds each test, and the scoreboard compares every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
 model in mid-traffic and runs the whole program again, with an APB access in
 the first cycle after reset.
 
@@ -263,7 +265,9 @@ both. ``make coverage`` runs the default seed only.
    * - ``cmd``
      - sn_cmd
      - Exact operation sequences for generation and scoring, every descriptor
-       check, faults, aborts, ring access errors
+       check, faults, aborts, ring access errors. As in sn_dma, a flush drops
+       every read beat the bus model still owes, and a knob holds read beats
+       apart
    * - ``mm``
      - sn_wld, sn_tmx
      - Panels and blocks against a model, odd block sizes, clipped last panels,
@@ -476,8 +480,8 @@ tree and never present in the product.
    * - ``a_abort_in_time`` with aborts also allowed during the descriptor
        fetch, slave waits 1 and 2
      - ``abort_formal.sv``, ``fetch``
-     - BMC, depth 24, ``expect fail``
-     - FAIL at step 22, the known issue below
+     - BMC, depth 24
+     - FAIL at step 22 on the time limit, see below
    * - After a flush ``rd_idle`` and ``wr_idle`` are high by age 14
        (``a_flush_in_time``), and after the flush each of them high means no
        read (``a_read_idle_empty``) or write (``a_write_idle_empty``) burst is
@@ -490,30 +494,42 @@ tree and never present in the product.
      - Cover, depth 12
      - Reached in step 6
 
-An abort that arrives before the last descriptor beat has reached ``sn_cmd``
-hangs the ring. The fault collector takes the abort while ``fetching``, and
-the flush that follows drops the descriptor read in ``sn_dma`` (the request
-slot if its burst was not yet issued, the beats otherwise). ``R_FETCH_DATA``
-waits for a last beat that never comes, so the job never writes its status
-block and ``BUSY`` stays high. In the shortest trace the pulse comes in
-``R_ADDR``, the read request is accepted in the next cycle and the flush drops
-it one cycle later, before its AR. The ``top`` task keeps such aborts out with
-an assumption on ``sn_ring_if`` and the cmd read client, and the ``fetch`` task
-keeps the hang visible with ``expect fail``. The top-level abort tests all
-pass, so none of them writes ``ABORT`` inside that window.
+A fault during the descriptor fetch (an abort, or SLVERR or DECERR on any
+descriptor beat) used to hang the ring. The flush that follows the fault drops
+the descriptor read in ``sn_dma`` (the request slot if its burst was not yet
+issued, the beats otherwise), and ``R_FETCH_DATA`` waited for a last beat that
+never came, so ``BUSY`` stayed high. The ring now leaves the fetch in the cycle
+after the collector takes the fault, stops requesting the descriptor, and waits
+in ``R_DRAIN`` until the flush has gone out and both bus directions are idle.
+Every beat of a burst already on AR is therefore back before the status block
+is written. No job traffic can follow such a fault, so the ring skips the
+settle time of ``R_DRAIN`` there. ``sn_cmd_ring_chk`` checks in simulation that
+the fetch is over once the flush has gone out (``a_fetch_before_flush``).
+The top-level tests ``abort_in_fetch`` (ABORT a few cycles after the doorbell,
+with 150 cycles of read latency) and ``ring_desc_slverr_beat`` (SLVERR on the
+second descriptor beat only, with gaps in R) and two cases of the ``cmd`` unit
+testbench hit both paths. Each of them hangs with the ring as it was before.
 
-The same hang follows a descriptor read error without any abort. We checked
-this once with a property that is not part of the group (after a flush,
-``fetching`` must fall within 8 cycles), at slave waits 1 and 2. In its trace
-the first descriptor beat returns SLVERR, the slave holds the next beats back
-by two cycles each, and the flush raised by the error drops them, so the ring
-stays in ``R_FETCH_DATA`` with code AXI_SLVERR and never writes the status
-block.
+The ``fetch`` task no longer shows a hang but still fails, because its limit
+of 19 cannot be met with slave waits of 1 and 2. The limit was taken over from
+the ``top`` task, whose slave never waits. In the failing trace the abort
+comes in ``R_ADDR``, no read is issued, and the status write gets SLVERR, so
+``ring.complete`` comes at age 19. The time after the ring leaves the fetch is
+spent in ``sn_dma`` and the slave. An abort in step 3 is worse. There the
+descriptor request has been taken, its AR is valid before the flush and must
+be completed, and the slave holds each of the three beats back. The read is
+drained at age 16 and the status write ends at age 29, so ``ring.complete``
+comes at age 30, far past the limit. We ran copies of the task with other
+limits, which are not part of the group. With a limit of 32 at depth 36 it
+passes. At depth 44 it fails with a limit of 30 on that trace, and with a limit
+of 32 on the same trace with AW held back one more cycle (``ring.complete`` at
+age 32). In every failing trace the job completes, so none of them is a hang.
+The limit of the task has not been changed.
 
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
 specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
-must come within 1,999 cycles of the write. The 90 tests selected by
+must come within 1,999 cycles of the write. The 91 tests selected by
 ``run_top.py -k abort`` passed with the checker in place. On a copy with the
 limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
 checker does see the aborts of these tests.
