@@ -201,9 +201,11 @@ on. It connects ``sn_top`` to an AXI4 memory model with configurable latency,
 jitter, backpressure on every ready, gaps in R and delayed B, and error
 responses on chosen address ranges. The memory model checks the AXI rules
 that ``interface.rst`` states (INCR, 16-byte beats, at most 16 beats, no 4 KiB
-crossing, stable payloads, nothing valid during reset). APB4 tasks run
-``apb.txt``, a cycle watchdog bounds each test, and the scoreboard compares
-every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
+crossing, stable payloads, nothing valid during reset). An error range in a
+case's ``errors.txt`` answers every beat of a burst that touches it, or with
+``RBEAT`` in place of ``R`` only the read beats inside it, so an error can land
+on a later beat of a burst. APB4 tasks run ``apb.txt``, a cycle watchdog
+bounds each test, and the scoreboard compares every byte of ``expect.hex``. ``+reset_at`` resets the engine and the memory
 model in mid-traffic and runs the whole program again, with an APB access in
 the first cycle after reset.
 
@@ -263,7 +265,9 @@ both. ``make coverage`` runs the default seed only.
    * - ``cmd``
      - sn_cmd
      - Exact operation sequences for generation and scoring, every descriptor
-       check, faults, aborts, ring access errors
+       check, faults, aborts, ring access errors. As in sn_dma, a flush drops
+       every read beat the bus model still owes, and a knob holds read beats
+       apart
    * - ``mm``
      - sn_wld, sn_tmx
      - Panels and blocks against a model, odd block sizes, clipped last panels,
@@ -431,6 +435,47 @@ properties, without the address tags, are concurrent assertions in
 ``sn_dma_rd_chk`` and ``sn_dma_wr_chk``, so they also run in the ``dma`` unit
 test and every top-level test.
 
+Abort progress
+~~~~~~~~~~~~~~
+
+The abort group (``dv/formal/abort.sby``) checks that an abort empties the bus
+and ends the job with its status block. ``abort_formal.sv`` runs ``sn_cmd`` and
+``sn_dma`` as built, at capacities C 4, H 1, F 16 and P_ROPE 4, and drives the
+ring registers and the abort pulse of ``sn_ring_if`` directly. The datapath is
+cut at the operation interfaces. Each of the six units is a free model that
+takes operations, raises ``done`` or ``fault`` only while it holds one, and is
+emptied by ``job.flush``. The two epilogue sinks answer ``last_done`` in the
+same way. The bus clients of wld, head and spm request freely while their unit
+holds an operation and are quiet from the cycle after the flush, which is what
+the real units do. Client reads are at most 8 words and client writes at most
+2 beats. Every read returns the words of a small descriptor (L 1, H 1, F 16,
+V 64, C 2) with MODE, KV_EN, P and N partly free, so token reads see those
+words too and can give a bad token. Response codes are free, so bus errors can
+meet the abort.
+
+The AXI slave (``abort_slave.sv``) answers in order. ``READY_WAIT`` bounds the
+cycles from a valid to its ready on AR, AW and W, and ``RESP_WAIT`` bounds the
+cycles an owed R beat or B response can be held back. With both at zero the
+slave is always ready and presents each beat or response in the cycle after
+it is owed, which is the slave of every task except ``fetch``.
+
+``abort_dma_formal.sv`` takes ``sn_dma`` alone with all seven clients free up to
+one flush, and quiet after it. This is where outstanding bursts of several
+clients meet the flush, because the clients can load the bus from the first
+cycle after reset instead of waiting for the descriptor and the shape.
+
+Every run is a bounded model check from reset (step 0), so it covers the aborts
+or flushes that come early enough for the limit to elapse inside the depth.
+The abort age is 1 in the cycle after the ``ring.abort`` pulse, and the flush
+age is 1 in the cycle after the flush. The last descriptor beat reaches
+``sn_cmd`` in step 11 at the earliest, so the ``top`` task checks aborts in
+steps 12 and 13. The ``drain`` task checks every completion after an abort up
+to step 29, and the ``dma`` task checks flushes up to step 6. A planted bug
+makes each of them fail, and the cover task reaches a flush with both read
+and write bursts open in step 6. The drain properties run in their own task at
+depth 30, because all three properties in one run at depth 33 took 240 s of
+CPU time.
+
 .. list-table::
    :header-rows: 1
 
@@ -523,6 +568,80 @@ completion is unchanged, and ``a_err_once`` states the rule as built.
 The planted bugs below are deliberate test bugs, applied to a copy of the
 tree and never present in the product.
 
+     - Harness and task
+     - Mode and depth
+     - Result as run
+   * - An abort while busy is followed by ``ring.complete`` by age 18
+       (``a_abort_in_time``)
+     - ``abort_formal.sv``, ``top``
+     - BMC, depth 33
+     - PASS
+   * - At the ``ring.complete`` that ends an abort no read or write burst is
+       open on AXI and the status write was accepted (``a_abort_drained``),
+       and no AW follows the status write (``a_abort_status_last``)
+     - ``abort_formal.sv``, ``drain``
+     - BMC, depth 30
+     - PASS
+   * - ``a_abort_in_time`` with aborts also allowed during the descriptor
+       fetch, slave waits 1 and 2
+     - ``abort_formal.sv``, ``fetch``
+     - BMC, depth 24
+     - FAIL at step 22 on the time limit, see below
+   * - After a flush ``rd_idle`` and ``wr_idle`` are high by age 14
+       (``a_flush_in_time``), and after the flush each of them high means no
+       read (``a_read_idle_empty``) or write (``a_write_idle_empty``) burst is
+       open on AXI
+     - ``abort_dma_formal.sv``, ``dma``
+     - BMC, depth 21
+     - PASS
+   * - A flush with read and write bursts open (``c_flush_busy``)
+     - ``abort_dma_formal.sv``, ``dma_cover``
+     - Cover, depth 12
+     - Reached in step 6
+
+A fault during the descriptor fetch (an abort, or SLVERR or DECERR on any
+descriptor beat) used to hang the ring. The flush that follows the fault drops
+the descriptor read in ``sn_dma`` (the request slot if its burst was not yet
+issued, the beats otherwise), and ``R_FETCH_DATA`` waited for a last beat that
+never came, so ``BUSY`` stayed high. The ring now leaves the fetch in the cycle
+after the collector takes the fault, stops requesting the descriptor, and waits
+in ``R_DRAIN`` until the flush has gone out and both bus directions are idle.
+Every beat of a burst already on AR is therefore back before the status block
+is written. No job traffic can follow such a fault, so the ring skips the
+settle time of ``R_DRAIN`` there. ``sn_cmd_ring_chk`` checks in simulation that
+the fetch is over once the flush has gone out (``a_fetch_before_flush``).
+The top-level tests ``abort_in_fetch`` (ABORT a few cycles after the doorbell,
+with 150 cycles of read latency) and ``ring_desc_slverr_beat`` (SLVERR on the
+second descriptor beat only, with gaps in R) and two cases of the ``cmd`` unit
+testbench hit both paths. Each of them hangs with the ring as it was before.
+
+The ``fetch`` task no longer shows a hang but still fails, because its limit
+of 19 cannot be met with slave waits of 1 and 2. The limit was taken over from
+the ``top`` task, whose slave never waits. In the failing trace the abort
+comes in ``R_ADDR``, no read is issued, and the status write gets SLVERR, so
+``ring.complete`` comes at age 19. The time after the ring leaves the fetch is
+spent in ``sn_dma`` and the slave. An abort in step 3 is worse. There the
+descriptor request has been taken, its AR is valid before the flush and must
+be completed, and the slave holds each of the three beats back. The read is
+drained at age 16 and the status write ends at age 29, so ``ring.complete``
+comes at age 30, far past the limit. We ran copies of the task with other
+limits, which are not part of the group. With a limit of 32 at depth 36 it
+passes. At depth 44 it fails with a limit of 30 on that trace, and with a limit
+of 32 on the same trace with AW held back one more cycle (``ring.complete`` at
+age 32). In every failing trace the job completes, so none of them is a hang.
+The limit of the task has not been changed.
+
+The same three properties run in simulation in every top-level test through
+``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
+specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
+must come within 1,999 cycles of the write. The 91 tests selected by
+``run_top.py -k abort`` passed with the checker in place. On a copy with the
+limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
+checker does see the aborts of these tests.
+
+The planted bugs below are deliberate test bugs from ``dv/formal/planted.tsv``,
+each applied to a copy of the tree.
+
 .. list-table::
    :header-rows: 1
 
@@ -587,6 +706,22 @@ tree and never present in the product.
      - ``dma_wr`` prove
      - The write path reports idle with B responses outstanding
      - FAIL, ``a_idle``
+
+     - Change
+     - Result as run
+   * - ``abort-1``
+     - ``top``
+     - The collector never issues the flush, so the ring never leaves
+       ``R_DRAIN``
+     - FAIL at step 31
+   * - ``abort-2``
+     - ``dma``
+     - ``wr_idle`` ignores the write path
+     - FAIL at step 6
+   * - ``abort-3``
+     - ``drain``
+     - ``R_STATUS_WAIT`` completes without waiting for the status response
+     - FAIL at step 21
 
 Performance
 -----------
