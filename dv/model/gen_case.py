@@ -55,8 +55,9 @@ def main():
     parser.add_argument("--gen", type=int, default=4, help="N, tokens to generate")
     parser.add_argument("--context", type=int, help="C of the descriptor")
     parser.add_argument("--kv", action="store_true", help="set KV_EN")
-    parser.add_argument("--words", default="xorshift",
-                        help="xorshift, zero, ones, boundary or a comma separated list")
+    parser.add_argument("--words", action="append",
+                        help="xorshift (default), zero, ones, boundary or a comma separated "
+                             "list, repeatable to give job i the i-th source")
     parser.add_argument("--jobs", type=int, default=1, help="descriptors with prompt index 0..jobs-1")
     parser.add_argument("--ring-size", type=int)
     parser.add_argument("--doorbell", choices=("once", "each", "wrap"), default="once")
@@ -82,12 +83,12 @@ def main():
                         help="end the image on a page boundary with DECERR above it")
     args = parser.parse_args()
 
-    words = args.words
-    if words not in ("xorshift", "zero", "ones", "boundary"):
-        words = parse_ints(words)
+    sources = [text if text in ("xorshift", "zero", "ones", "boundary") else parse_ints(text)
+               for text in args.words or ["xorshift"]]
 
     jobs = [JobSpec(mode=args.mode, prompt=args.prompt, prompt_length=args.prompt_length,
-                    N=args.gen, C=args.context, kv_en=args.kv, words=words, prompt_index=index,
+                    N=args.gen, C=args.context, kv_en=args.kv,
+                    words=sources[index % len(sources)], prompt_index=index,
                     bad_tokens=parse_pairs(args.bad_token, int), overrides=parse_pairs(args.override))
             for index in range(args.jobs)]
     case = CaseSpec(
