@@ -23,7 +23,7 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 FORMAT_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test perf mutants \
+.PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test perf accept mutants \
   elab clean
 
 all: lint test elab
@@ -81,6 +81,12 @@ top-test:
 # Performance measurements at the maximum shape, outside CI (long runs)
 perf:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200
+
+# Customer acceptance at the reference shape and three synthetic shapes up to
+# the maximum, outside CI (about two hours with three workers)
+accept:
+	$(PYTHON) dv/tests/run_top.py --tests dv/tests/accept_tests.txt --build-dir $(BUILD)/accept \
+	  --timeout 14400 -j $(JOBS)
 
 # Elaboration: Yosys reads the whole design through slang and must find no
 # latch, combinational loop, undriven or multiply driven net
