@@ -228,6 +228,104 @@ prefill, one of one step and one of two. It is taken twice, after a prompt of
 8 tokens and after a prompt of 255, where the second step runs on a full
 window of 256 and still reuses the cache.
 
+Acceptance
+----------
+
+The customer accepts the block on the reference shape and on three synthetic
+shapes up to the maximum. ``make accept`` runs those jobs from
+``dv/tests/accept_tests.txt`` on the full build, outside CI. The images are
+random and drawn by ``gen_case.py`` like those of the top-level list, and the
+scoreboard compares every logit row, token and status block with the model.
+With ``JOBS=3`` the runner uses three workers, and the list was sized to take
+about two hours on the shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - L
+     - H
+     - F
+     - V
+     - C
+     - P_ROPE
+   * - Reference (``acc_ref``)
+     - 5
+     - 4
+     - 336
+     - 192
+     - 32
+     - 32
+   * - Middle (``acc_h7``)
+     - 3
+     - 7
+     - 688
+     - 2000
+     - 64
+     - 64
+   * - Large (``acc_l6``)
+     - 6
+     - 12
+     - 1024
+     - 5000
+     - 128
+     - 128
+   * - Maximum (``acc_max``)
+     - 12
+     - 16
+     - 1376
+     - 8192
+     - 256
+     - 256
+
+Every shape gets four jobs. Greedy generation and cached decode start from a
+prompt just below C and run more steps than C - P, so the window slides during
+the job, and with ``--kv`` the steps before the slide are cached decodes.
+Scoring prompts are longer than C, so the first window scores C rows and the
+next one steps by C/2. Sampled generation runs a ring of four jobs, one per
+word source: xorshift32 words, all zero, all ones, and per step a word whose
+target lands exactly on a cumulative sum of the top-40 weights. The xorshift32
+words start from 260500 plus the prompt index and the state is updated before
+each word, as the contract says.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Reference
+     - Middle
+     - Large
+     - Maximum
+   * - Greedy, P and N
+     - 28, 12
+     - 58, 12
+     - 125, 5
+     - 256, 2
+   * - Cached decode, P and N
+     - 28, 12
+     - 58, 12
+     - 124, 7
+     - 255, 3
+   * - Scoring, P and C
+     - 81, 32
+     - 129, 64
+     - 193, 128
+     - 33, 16
+   * - Sampled, P and N of each job
+     - 9, 8
+     - 12, 6
+     - 10, 4
+     - 8, 3
+
+The maximum shape had to be cut down. There a window of 255 tokens takes
+12.8M cycles, about 40 minutes of simulation on the loaded machine, and every
+logits row streams the whole 4 MiB embedding, which is 262k cycles. Greedy
+generation and cached decode therefore slide only once, and the sampled jobs
+run three steps on an 8-token prompt, as three separate tests so that they can
+run in parallel. Scoring keeps the maximum image but sets C = 16 in the
+descriptor, so its windows end at 16, 24 and 32. At C = 256 it would need at
+least 257 rows, over 80M cycles.
+
 Mutants
 -------
 
