@@ -317,9 +317,10 @@ each word, as the contract says.
      - 10, 4
      - 8, 3
 
-The maximum shape had to be cut down. There a window of 255 tokens takes
+The maximum shape had to be cut down. There a window of 254 tokens took
 12.8M cycles, about 40 minutes of simulation on the loaded machine, and every
-logits row streams the whole 4 MiB embedding, which is 262k cycles. Greedy
+logits row streams the whole 4 MiB embedding at 16 bytes a cycle, which is
+262k cycles. Greedy
 generation and cached decode therefore slide only once, and the sampled jobs
 run three steps on an 8-token prompt, as three separate tests so that they can
 run in parallel. Scoring keeps the maximum image but sets C = 16 in the
