@@ -320,12 +320,76 @@ each word, as the contract says.
 The maximum shape had to be cut down. There a window of 254 tokens took
 12.8M cycles, about 40 minutes of simulation on the loaded machine, and every
 logits row streams the whole 4 MiB embedding at 16 bytes a cycle, which is
-262k cycles. Greedy
-generation and cached decode therefore slide only once, and the sampled jobs
-run three steps on an 8-token prompt, as three separate tests so that they can
-run in parallel. Scoring keeps the maximum image but sets C = 16 in the
+262k cycles. Greedy generation and cached decode therefore slide only once,
+and the sampled jobs run three steps on an 8-token prompt, as three separate
+tests so that they can run in parallel. Scoring keeps the maximum image but sets C = 16 in the
 descriptor, so its windows end at 16, 24 and 32. At C = 256 it would need at
 least 257 rows, over 80M cycles.
+
+The last run passed all 18 tests in 81 minutes with ``JOBS=3``. The machine was
+heavily loaded by other flows for the first 50 minutes, and the three longest
+tests took about 52 minutes each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles of the last job
+     - Minutes
+   * - ``acc_max_kv_slide``
+     - 26,843,371
+     - 54
+   * - ``acc_max_greedy_slide``
+     - 25,744,584
+     - 52
+   * - ``acc_l6_score``
+     - 27,111,963
+     - 52
+   * - ``acc_max_score_c16``
+     - 11,412,923
+     - 13
+   * - ``acc_max_sampled_extreme``
+     - 3,067,840
+     - 8
+   * - ``acc_max_sampled_xorshift``
+     - 3,067,841
+     - 4
+   * - ``acc_max_sampled_boundary``
+     - 3,067,846
+     - 4
+   * - ``acc_l6_greedy_slide``
+     - 9,932,293
+     - 11
+   * - ``acc_l6_kv_slide``
+     - 7,359,558
+     - 8
+   * - ``acc_l6_sampled``
+     - 1,481,153
+     - 6
+   * - ``acc_h7_greedy_slide``
+     - 3,355,401
+     - 4
+   * - ``acc_h7_kv_slide``
+     - 2,142,786
+     - 2
+   * - ``acc_h7_score``
+     - 4,575,396
+     - 5
+   * - ``acc_h7_sampled``
+     - 589,527
+     - 2
+   * - ``acc_ref_greedy_slide``
+     - 1,454,217
+     - 1
+   * - ``acc_ref_kv_slide``
+     - 1,089,517
+     - 1
+   * - ``acc_ref_score``
+     - 640,339
+     - 1
+   * - ``acc_ref_sampled``
+     - 428,401
+     - 2
 
 Mutants
 -------
