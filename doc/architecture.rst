@@ -161,6 +161,17 @@ before every spill is done, because AWREADY can stall for as long as the slave
 likes. A fill is issued only once ``dma_ctl.wr_idle`` shows that every spill
 write has its response, so a record is never read before it has been written.
 
+``sn_cmd_layer`` registers ``wr_idle`` before it reaches the fill's ``valid``,
+so no path runs from the ``sn_dma`` port to the ``sn_spm`` port in one cycle.
+The flop holds ``wr_idle`` and the spill count of the same cycle, and a fill
+needs it set while no spill is open in the current cycle either. This is safe
+because the write path cannot look idle between the hand-over and the
+response. ``sn_spm`` pulses ``done`` one cycle after ``sn_dma`` takes the last
+beat of a spill, and ``sn_dma`` lowers ``wr_idle`` in the cycle after it takes
+a beat. So when the flop was loaded with no spill open, the last beat had been
+taken two cycles before and ``wr_idle`` already counted it. The price is one
+cycle at the start of each fill.
+
 Matmul path
 -----------
 
@@ -324,6 +335,24 @@ for all of its data. A write request names a 16-byte aligned address and a beat
 count, and the beats follow with their strobes. ``sn_dma`` collects each
 burst's data before it issues the address, so the W channel never waits on a
 unit.
+
+The write arbiter of ``sn_dma`` chooses among the requests of the previous
+cycle, so no client's ``req_ready`` depends on a ``req_valid`` in the same
+cycle. A client holds its request until it is taken, so the request it chose
+is still there. A request raised while the write path is idle is therefore
+taken one cycle after it rises, and one that waits behind another request
+costs nothing extra.
+
+The ``flush`` pulse from ``sn_cmd`` does not reach the client readies of
+``sn_dma`` in the cycle it arrives, because that would be a path from one unit
+port to another. In the flush cycle a request or beat can therefore see
+``req_ready`` or ``data_ready`` high, but ``sn_dma`` drops it, exactly as it
+drops the rest of the open request. Every client gets the same pulse on
+``sn_job_if`` and clears its own request in that cycle, so both sides forget
+the handshake. The job loop of ``sn_cmd`` offers no write in the flush cycle,
+because it is halted from the fault on, and the ring writes its status block
+only after the drain. From the next cycle on, ``sn_dma`` is draining and all
+its readies stay low until the drain is done.
 
 Status counts
 ~~~~~~~~~~~~~

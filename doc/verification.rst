@@ -292,3 +292,16 @@ net, a router DRC violation, a row without a tap cell or negative setup or
 hold slack at the WC or BC corner. ``make pnr-xcheck`` simulates one unit's
 synthesized netlist in Icarus from X, holds reset, and checks that every
 control output is known afterwards. The README lists which units have passed.
+
+``make pnr-ports`` (``UNIT=name`` for one unit) checks the unit boundaries for
+combinational paths from an input port to an output port, which the unit SDC
+gives no time. It synthesizes each unit of the cut build with the stock synth
+step, then ``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC
+libraries, the fakeram libraries and the unit SDC. For every input bit except
+``clk`` and ``rst_n`` it finds the worst path to each output port, folds the
+bits of a bus into one row, and writes the unit's pairs with their delay,
+worst first, to ``build/pnr/ports_<unit>.rpt``. The check fails on a pair that
+``syn/pnr/port_paths.txt`` does not list, or on one slower than the budget
+listed there. For example, while the write arbiter of ``sn_dma`` still took
+the client valids of the same cycle, the dma report held nine pairs such as
+``wr_cmd.req_valid`` to ``wr_head.req_ready``, and the check failed on them.

@@ -57,3 +57,37 @@ pnr-xcheck:
 	  if [ $$status -eq 0 ] && grep -q "XCHECK PASSED" $(XCHECK_DIR)/run.log; then \
 	    echo "pnr-xcheck $(XCHECK_UNIT): PASS"; \
 	  else echo "pnr-xcheck $(XCHECK_UNIT): FAIL"; exit 1; fi
+
+# Port-to-port paths
+# The unit SDC leaves a combinational path from an input port to an output
+# port no time, so every such path of the synthesized unit must be in
+# port_paths.txt with its budget.
+STA ?= sta
+PORTS_LOG = $(PNR_DIR)/ports_$(1).log
+PORTS_REPORT = $(abspath $(PNR_DIR))/ports_$(1).rpt
+
+.PHONY: pnr-ports pnr-ports-unit
+
+pnr-ports:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
+	@failed=""; for unit in $(if $(UNIT),$(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-ports-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-ports failed:$$failed"; exit 1; fi
+
+pnr-ports-unit:
+	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "UNIT must be one of $(PNR_UNITS)"; exit 2; }
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(call PORTS_REPORT,$(UNIT))
+	$(call PNR_ORFS,$(UNIT)) synth
+	@libs="$$($(call PNR_ORFS,$(UNIT)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	  test -n "$$libs" || { echo "no WC libraries from the flow"; exit 2; }; \
+	  env SN_UNIT=$(UNIT) SN_PORTS_LIBS="$$libs" \
+	    SN_PORTS_NETLIST=$(abspath $(PNR_DIR))/results/asap7/sn_$(UNIT)/cut/1_2_yosys.v \
+	    SN_PORTS_SDC=$(abspath syn/pnr/constraints.sdc) SN_PORTS_ALLOW=$(abspath syn/pnr/port_paths.txt) \
+	    SN_PORTS_REPORT=$(call PORTS_REPORT,$(UNIT)) \
+	    $(STA) -no_init -no_splash -exit syn/pnr/ports.tcl > $(call PORTS_LOG,$(UNIT)) 2>&1; status=$$?; \
+	  if [ -f $(call PORTS_REPORT,$(UNIT)) ]; then cat $(call PORTS_REPORT,$(UNIT)); fi; \
+	  grep -E '^(ports |Error)' $(call PORTS_LOG,$(UNIT)); \
+	  if [ $$status -eq 0 ] && [ -f $(call PORTS_REPORT,$(UNIT)) ]; then echo "pnr-ports $(UNIT): PASS"; \
+	  else echo "pnr-ports $(UNIT): FAIL"; exit 1; fi

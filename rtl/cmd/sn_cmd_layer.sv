@@ -152,6 +152,7 @@ module sn_cmd_layer
   logic all_idle;
   logic vector_idle;
   logic spill_idle;
+  logic spill_written;
 
   logic wld_take;
   logic tmx_take;
@@ -212,6 +213,7 @@ module sn_cmd_layer
       all_idle <= 1'b1;
       vector_idle <= 1'b1;
       spill_idle <= 1'b1;
+      spill_written <= 1'b0;
     end else begin
       pend_wld <= pend_wld_next;
       pend_tmx <= pend_tmx_next;
@@ -227,6 +229,12 @@ module sn_cmd_layer
           (pend_wld_next == '0) && (pend_tmx_next == '0) && (pend_kv_next == '0) &&
           (pend_ffn_next == '0) && (pend_fill_next == '0);
       spill_idle <= (pend_spill_next == '0);
+
+      // We sample wr_idle a cycle late to keep it off the op valids, so the
+      // spill count is taken from that same cycle. The last spill was then
+      // handed over at least two cycles before the fill, and sn_dma has
+      // already lowered wr_idle for it.
+      spill_written <= bus_wr_idle && spill_idle;
     end
   end
 
@@ -286,7 +294,7 @@ module sn_cmd_layer
         op.layer = layer;
         op.row = fill_row[POS_W-1:0];
         op.count = fill_rows;
-        spm_valid = all_idle && spill_idle && bus_wr_idle;
+        spm_valid = all_idle && spill_idle && spill_written;
       end
       S_KV_K, S_KV_V, S_ATT_Q, S_ATT_O, S_FFN_GATE, S_FFN_DOWN: begin
         op.kind = OP_MATMUL;

@@ -104,10 +104,13 @@ module sn_cmd_layer_chk
 
   // A fill reads records only after every spill is out of the bank and
   // written, the F store waits for the spills, and sn_spm holds one
-  // operation at a time
+  // operation at a time. The write path is seen idle one cycle before the
+  // fill, with no spill open in that cycle.
   a_fill_after_spill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (spm_valid && op.kind == OP_FILL) |-> (spill_idle && bus_wr_idle));
+      (spm_valid && op.kind == OP_FILL) |-> (spill_idle && $past(
+      bus_wr_idle && spill_idle
+  )));
   a_ffn_after_spill :
   assert property (@(posedge clk) disable iff (!rst_n)
       (nrm_valid && op.kind == OP_NORM && op.wsel) |-> spill_idle);

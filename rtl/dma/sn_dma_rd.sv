@@ -124,8 +124,8 @@ module sn_dma_rd
     assign offset = req_addr[c][3:2];
     assign tail = req_words[c][1:0] - 2'd1;
     assign word_sum = WORD_SUM_W'(req_words[c]) + WORD_SUM_W'(offset) + WORD_SUM_W'(3);
-    assign req_ready[c] = !slot_valid[c] && !draining && !flush;
-    assign req_take[c] = req_valid[c] && req_ready[c];
+    assign req_ready[c] = !slot_valid[c] && !draining;
+    assign req_take[c] = req_valid[c] && req_ready[c] && !flush;
 
     // Burst length, capped by the 4 KiB page
     assign page_left = LEN_W'(BURST_MAX) - LEN_W'(slot_addr[c][3:0]);

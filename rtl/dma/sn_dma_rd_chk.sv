@@ -28,6 +28,10 @@ module sn_dma_rd_chk #(
   a_no_issue_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) (flush || draining) |-> !issue);
 
+  // A request offered in the flush cycle sees ready but holds no slot
+  a_flush_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> (slot_valid == '0));
+
   a_bursts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) burst_count <= COUNT_W'(16));
 

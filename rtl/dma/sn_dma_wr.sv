@@ -110,6 +110,7 @@ module sn_dma_wr
   logic beat_take;
   logic burst_done;
   logic [CLIENTS-1:0] req_grant;
+  logic [CLIENTS-1:0] req_seen;
   logic req_accept;
   logic [CLIENT_W-1:0] accept_index;
 
@@ -164,18 +165,32 @@ module sn_dma_wr
   logic wr_beat_q;
 
   // Request arbitration
+  // The arbiter works on the requests of the previous cycle, so no client's
+  // ready depends on another client's valid in the same cycle. A client holds
+  // its request until it is taken, so a request that was seen is still there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_seen <= '0;
+    end else begin
+      req_seen <= req_valid;
+    end
+  end
+
   sn_dma_arb #(
       .N(CLIENTS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(req_valid),
+      .request(req_seen),
       .advance(req_accept),
       .grant(req_grant)
   );
 
-  assign req_ready  = (!req_active && !draining && !flush) ? req_grant : '0;
-  assign req_accept = (req_valid & req_ready) != '0;
+  // The readies leave flush out so that no client ready waits on sn_cmd in
+  // the same cycle. A request or beat offered in the flush cycle still sees
+  // ready but is dropped here, and its client is flushed in that cycle too.
+  assign req_ready  = (!req_active && !draining) ? req_grant : '0;
+  assign req_accept = ((req_valid & req_ready) != '0) && !flush;
 
   always_comb begin
     accept_index = '0;
@@ -193,13 +208,13 @@ module sn_dma_wr
 
   // Beat collection
   assign buffer_space = (write_ptr - read_ptr) != PTR_W'(BUFFER_DEPTH);
-  assign collect_open = req_active && !draining && !flush && buffer_space && queue_ready;
+  assign collect_open = req_active && !draining && buffer_space && queue_ready;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_ready
     assign data_ready[c] = collect_open && (req_client == CLIENT_W'(c));
   end
 
-  assign beat_take  = collect_open && data_valid[req_client];
+  assign beat_take  = collect_open && data_valid[req_client] && !flush;
   assign burst_done = beat_take && (cur_count + LEN_W'(1) == cur_len);
 
   always_ff @(posedge clk) begin

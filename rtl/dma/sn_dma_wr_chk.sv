@@ -17,6 +17,7 @@ module sn_dma_wr_chk
     input logic [PTR_W-1:0] commit_ptr,
     input logic aw_load,
     input logic draining,
+    input logic req_active,
     input logic req_accept,
     input logic [CLIENTS-1:0] req_valid,
     input logic [CLIENTS-1:0] req_ready,
@@ -82,6 +83,11 @@ module sn_dma_wr_chk
   a_quiet_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) (flush || draining) |->
       !(beat_take || aw_load || req_accept));
+
+  // A request or beat offered in the flush cycle sees ready but leaves nothing
+  a_flush_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=>
+      (!req_active && (write_ptr == commit_ptr)));
 
 endmodule
 

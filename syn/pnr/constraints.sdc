@@ -51,3 +51,11 @@ foreach port [get_ports *] {
     set_output_delay -min [expr {$out_min * $clk_period}] -clock clk $port
   }
 }
+
+# Port-to-port paths
+# sn_csr answers APB without wait states, so prdata and pslverr are decoded
+# from the access in the same cycle and get the 888 ps left between the APB
+# budgets. STATUS.BUSY and the refused ring writes read ring.busy from sn_cmd,
+# which leaves 444 ps between the unit and APB budgets. Every other unit port
+# is registered on one side, and syn/pnr/port_paths.txt lists these budgets
+# for make pnr-ports.
