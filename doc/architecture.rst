@@ -54,7 +54,10 @@ Operations
 
 ``sn_cmd`` issues one operation at a time to each unit on an ``sn_op_if``.
 An operation is taken when ``valid`` and ``ready`` are both high and ends with
-a one-cycle ``done``. A unit may raise ``fault`` with a completion code and a
+a one-cycle ``done``. No unit's ``ready`` depends on the operation offered in
+the same cycle. Whether ``sn_wld`` can take an operation depends on its kind,
+so it registers the kind and takes the operation at the earliest in the cycle
+after it was first offered. A unit may raise ``fault`` with a completion code and a
 detail word. ``sn_cmd`` never issues an operation before the operations whose
 results it reads are done. The fields of ``op_t`` that each kind uses are
 listed below. Slots are indices into the block buffers, starting at ``slot``.
@@ -293,7 +296,10 @@ Table loader
 ------------
 
 ``sn_wld`` writes tables one entry per cycle on ``sn_tbl_if``. Each owner
-keeps the entries whose ``id`` it holds.
+keeps the entries whose ``id`` it holds. The loader computes its read
+addresses and lengths from copies of the job fields taken a cycle late. The
+fields only change between jobs, and the copies keep that arithmetic off the
+path from the ``sn_job_if`` port to the bus port.
 
 .. list-table::
    :header-rows: 1

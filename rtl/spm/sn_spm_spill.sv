@@ -130,7 +130,9 @@ module sn_spm_spill
   logic [ ADDR_W-1:0] mul_a;
   logic [INDEX_W-1:0] mul_b;
 
-  assign op_ready = (state == S_IDLE) && !flush;
+  // An operation taken in the flush cycle is dropped by the flush itself, so
+  // ready leaves flush out and no path runs from the job port to the op port
+  assign op_ready = (state == S_IDLE);
 
   // Control
   logic spill_end;

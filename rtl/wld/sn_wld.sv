@@ -27,6 +27,7 @@ module sn_wld #(
   assign flush = job.flush;
 
   // Operation accept
+  logic offered;
   logic is_matmul;
   logic take;
   logic fetch_idle;
@@ -36,8 +37,22 @@ module sn_wld #(
   logic mm_done;
   logic [1:0] mm_open;
 
-  assign is_matmul = (op.op.kind == OP_MATMUL);
-  assign op.ready = !tbl_busy && fetch_idle &&
+  // An operation is taken at the earliest in the cycle after it is offered,
+  // judged by its kind from the cycle before, so ready never waits on the op
+  // bus. sn_cmd holds an offered operation until it is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      offered <= 1'b0;
+    end else begin
+      offered <= op.valid && !take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    is_matmul <= (op.op.kind == OP_MATMUL);
+  end
+
+  assign op.ready = offered && !tbl_busy && fetch_idle &&
       (is_matmul ? (mm_open < 2'd2) : (mm_open == 2'd0 && stream_idle));
   assign take = op.valid && op.ready;
 

@@ -59,15 +59,37 @@ module sn_wld_tbl
   logic wsel;
   logic [NORM_SEL_W-1:0] norm_sel;
   logic [ADDR_W-1:0] norm_addr;
+  logic [DIM_W-1:0] d;
+  logic [LAYER_W:0] layers;
+  logic [COUNT_W-1:0] p_rope;
+  logic [ADDR_W-1:0] exp_base;
+  logic [ADDR_W-1:0] sig_base;
+  logic [ADDR_W-1:0] cos_base;
+  logic [ADDR_W-1:0] sin_base;
+  logic [ADDR_W-1:0] alpha_base;
+
+  // The job fields are held for the whole job and change only while every
+  // unit is idle, so we read them a cycle late. That keeps the address and
+  // length arithmetic off the path from the job port to the bus port.
+  always_ff @(posedge clk) begin
+    d <= job_d;
+    layers <= job_layers;
+    p_rope <= job_p_rope;
+    exp_base <= job_exp_base;
+    sig_base <= job_sig_base;
+    cos_base <= job_cos_base;
+    sin_base <= job_sin_base;
+    alpha_base <= job_alpha_base;
+  end
 
   // Table list
   function automatic logic [ADDR_W-1:0] tab_base(input tbl_e tab);
     case (tab)
-      TBL_EXP: return job_exp_base;
-      TBL_SIGMOID: return job_sig_base;
-      TBL_COS: return job_cos_base;
-      TBL_SIN: return job_sin_base;
-      TBL_ALPHA: return job_alpha_base;
+      TBL_EXP: return exp_base;
+      TBL_SIGMOID: return sig_base;
+      TBL_COS: return cos_base;
+      TBL_SIN: return sin_base;
+      TBL_ALPHA: return alpha_base;
       default: return norm_addr;
     endcase
   endfunction
@@ -75,9 +97,9 @@ module sn_wld_tbl
   function automatic logic [WORDS_W-1:0] tab_words(input tbl_e tab);
     case (tab)
       TBL_EXP, TBL_SIGMOID: return WORDS_W'(TABLE_ENTRIES);
-      TBL_COS, TBL_SIN: return WORDS_W'(job_p_rope) << 4;
-      TBL_ALPHA: return (WORDS_W'(job_layers) << 3) - WORDS_W'(job_layers);
-      default: return WORDS_W'(job_d >> 1);
+      TBL_COS, TBL_SIN: return WORDS_W'(p_rope) << 4;
+      TBL_ALPHA: return (WORDS_W'(layers) << 3) - WORDS_W'(layers);
+      default: return WORDS_W'(d >> 1);
     endcase
   endfunction
 

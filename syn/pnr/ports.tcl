@@ -37,52 +37,65 @@ proc port_base { name } {
   return $base
 }
 
-# Every input but the clock and the reset, one bit at a time
-set found [dict create]
+# Every input but the clock and the reset, one bus at a time
+set buses [dict create]
 foreach port [all_inputs -no_clocks] {
   set name [get_full_name $port]
-  if { $name eq "rst_n" } {
-    continue
+  if { $name ne "rst_n" } {
+    dict lappend buses [port_base $name] $port
   }
-  set paths [find_timing_paths -from $port -to [all_outputs] -unconstrained \
+}
+
+set found [dict create]
+dict for {bus ports} $buses {
+  set paths [find_timing_paths -from $ports -to [all_outputs] -unconstrained \
     -group_path_count 100000 -endpoint_path_count 1 -path_delay max]
   foreach path $paths {
     set end [get_full_name [get_property $path endpoint]]
     set points [get_property $path points]
     set delay [expr {[get_property [lindex $points end] arrival] -
       [get_property [lindex $points 0] arrival]}]
-    set key "[port_base $name] [port_base $end]"
-    if { ![dict exists $found $key] || [dict get $found $key] < $delay } {
-      dict set found $key $delay
+    set slack [get_property $path slack]
+    set key "$bus [port_base $end]"
+    if { ![dict exists $found $key] || [lindex [dict get $found $key] 1] > $slack } {
+      dict set found $key [list $delay $slack]
     }
   }
 }
 
-# Report, worst first, and fail on a pair the allow-list lacks
+# Report, worst first, and fail on a pair the allow-list lacks, on one whose
+# budget is not the one the SDC gives it, and on negative slack
 set report [open $::env(SN_PORTS_REPORT) w]
 set failed 0
-set rows [lsort -real -decreasing -index 1 [lmap {key delay} $found { list $key $delay }]]
-puts $report [format "%-4s %-40s %-40s %9s %9s %s" unit from to delay_ps budget_ps status]
+set rows [lsort -real -decreasing -index 1 [lmap {key value} $found { list $key {*}$value }]]
+puts $report [format "%-4s %-28s %-28s %8s %8s %8s %s" unit from to delay sdc listed status]
 foreach row $rows {
-  lassign $row key delay
+  lassign $row key delay slack
   lassign $key from to
-  if { [dict exists $allowed $key] } {
-    set budget [dict get $allowed $key]
-    set status [expr {$delay <= $budget ? "allowed" : "over budget"}]
-    if { $delay > $budget } {
-      incr failed
-    }
+  set sdc_budget [expr {$delay + $slack}]
+  set listed -
+  if { ![dict exists $allowed $key] } {
+    set status "not listed"
   } else {
-    set budget -
-    set status "not allowed"
+    set listed [dict get $allowed $key]
+    if { abs($listed - $sdc_budget) > 1.0 } {
+      set status "listed budget differs from the SDC"
+    } elseif { $slack < 0.0 } {
+      set status "over budget"
+    } else {
+      set status allowed
+    }
+  }
+  if { $status ne "allowed" } {
     incr failed
   }
-  puts $report [format "%-4s %-40s %-40s %9.1f %9s %s" $unit $from $to $delay $budget $status]
+  puts $report [format "%-4s %-28s %-28s %8.1f %8.1f %8s %s" $unit $from $to $delay $sdc_budget \
+    $listed $status]
 }
 foreach key [dict keys $allowed] {
   if { ![dict exists $found $key] } {
     lassign $key from to
-    puts $report [format "%-4s %-40s %-40s %9s %9s %s" $unit $from $to - \
+    puts $report [format "%-4s %-28s %-28s %8s %8s %8s %s" $unit $from $to - - \
       [dict get $allowed $key] "listed, not found"]
   }
 }
