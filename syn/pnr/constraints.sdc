@@ -56,6 +56,20 @@ foreach port [get_ports *] {
 # sn_csr answers APB without wait states, so prdata and pslverr are decoded
 # from the access in the same cycle and get the 888 ps left between the APB
 # budgets. STATUS.BUSY and the refused ring writes read ring.busy from sn_cmd,
-# which leaves 444 ps between the unit and APB budgets. Every other unit port
-# is registered on one side, and syn/pnr/port_paths.txt lists these budgets
-# for make pnr-ports.
+# which leaves 444 ps between the unit and APB budgets.
+#
+# The paths below pass a ready straight through a unit on a stream that moves
+# one beat per cycle, so they stay combinational. Each gets a tenth of the
+# cycle (222 ps), which the units on either side give up from their
+# half-cycle port budgets. In sn_top the whole path is inside one unit-to-unit
+# cycle, which met timing after synthesis.
+set pass_budget [expr {0.10 * $clk_period}]
+set pass_paths {
+  sn_nrm code_wr.ready vdiv.rsp_ready
+  sn_nrm vec_wr.ready vdiv.rsp_ready
+}
+foreach {design from to} $pass_paths {
+  if { $design eq $::env(DESIGN_NAME) } {
+    set_max_delay [expr {$pass_budget + $clk_period}] -from [get_ports $from] -to [get_ports $to]
+  }
+}
