@@ -303,6 +303,10 @@ the bits of a bus folded into one row, and writes the pairs with their delay
 and the budget the SDC leaves them, worst first, to
 ``build/pnr/ports_<unit>.rpt``. The check fails on a pair that
 ``syn/pnr/port_paths.txt`` does not list, on one whose listed budget is not
-the SDC's, and on one with negative slack. For example, while the write arbiter of ``sn_dma`` still took
-the client valids of the same cycle, the dma report held nine pairs such as
-``wr_cmd.req_valid`` to ``wr_head.req_ready``, and the check failed on them.
+the SDC's, and on one with negative slack. A listed pair that is no longer found
+is only reported. For example, while the write
+arbiter of ``sn_dma`` still took the client valids of the same cycle, the dma
+report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
+and the check failed on them. A unit that the synth step cannot read fails the
+check as well. At present the slang frontend stops with an internal error on
+``sn_rope`` and ``sn_rnd``.
