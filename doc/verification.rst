@@ -297,14 +297,13 @@ control output is known afterwards. The README lists which units have passed.
 combinational paths from an input port to an output port, which the unit SDC
 gives no time. It synthesizes each unit of the cut build with the stock synth
 step, then ``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC
-libraries, the fakeram libraries and the unit SDC. For every input port
-except ``clk`` and ``rst_n`` it finds the worst path to each output port, with
-the bits of a bus folded into one row, and writes the pairs with their delay
-and the budget the SDC leaves them, worst first, to
-``build/pnr/ports_<unit>.rpt``. The check fails on a pair that
-``syn/pnr/port_paths.txt`` does not list, on one whose listed budget is not
-the SDC's, and on one with negative slack. A listed pair that is no longer found
-is only reported. For example, while the write
+libraries, the fakeram libraries and the unit SDC. For every input port except
+``clk`` and ``rst_n`` it finds the worst path to each output port, with the
+bits of a bus folded into one row, and writes the pairs with their delay and
+the budget the SDC leaves them, worst first, to ``build/pnr/ports_<unit>.rpt``.
+The check fails on a pair that ``syn/pnr/port_paths.txt`` does not list, on one
+whose listed budget is not the SDC's, and on one with negative slack. A listed
+pair that is no longer found is only reported. For example, while the write
 arbiter of ``sn_dma`` still took the client valids of the same cycle, the dma
 report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
 and the check failed on them. A unit that the synth step cannot read fails the
