@@ -309,3 +309,8 @@ report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
 and the check failed on them. A unit that the synth step cannot read fails the
 check as well. At present the slang frontend stops with an internal error on
 ``sn_rope`` and ``sn_rnd``.
+
+The check fails for ``sn_spm`` as well. Its report holds 70 pairs from one
+client's request (``valid`` and ``region``) to another client's ``ready``,
+through the arbiters of the shared regions, and none of them is registered or
+listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
