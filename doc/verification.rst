@@ -310,7 +310,7 @@ and the check failed on them. A unit that the synth step cannot read fails the
 check as well. At present the slang frontend stops with an internal error on
 ``sn_rope`` and ``sn_rnd``.
 
-The check fails for ``sn_spm`` as well. Its report holds 70 pairs from one
-client's request (``valid`` and ``region``) to another client's ``ready``,
-through the arbiters of the shared regions, and none of them is registered or
-listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
+The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
+client's request (``valid`` and ``region``) to the ``ready`` of the same or
+another client, through the arbiters of the shared regions, and none of them
+is registered or listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
