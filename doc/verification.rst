@@ -972,3 +972,25 @@ net, a router DRC violation, a row without a tap cell or negative setup or
 hold slack at the WC or BC corner. ``make pnr-xcheck`` simulates one unit's
 synthesized netlist in Icarus from X, holds reset, and checks that every
 control output is known afterwards. The README lists which units have passed.
+
+``make pnr-ports`` (``UNIT=name`` for one unit) checks the unit boundaries for
+combinational paths from an input port to an output port, which the unit SDC
+gives no time. It synthesizes each unit of the cut build with the stock synth
+step, then ``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC
+libraries, the fakeram libraries and the unit SDC. For every input port except
+``clk`` and ``rst_n`` it finds the worst path to each output port, with the
+bits of a bus folded into one row, and writes the pairs with their delay and
+the budget the SDC leaves them, worst first, to ``build/pnr/ports_<unit>.rpt``.
+The check fails on a pair that ``syn/pnr/port_paths.txt`` does not list, on one
+whose listed budget is not the SDC's, and on one with negative slack. A listed
+pair that is no longer found is only reported. For example, while the write
+arbiter of ``sn_dma`` still took the client valids of the same cycle, the dma
+report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
+and the check failed on them. A unit that the synth step cannot read fails the
+check as well. At present the slang frontend stops with an internal error on
+``sn_rope`` and ``sn_rnd``.
+
+The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
+client's request (``valid`` and ``region``) to the ``ready`` of the same or
+another client, through the arbiters of the shared regions, and none of them
+is registered or listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
