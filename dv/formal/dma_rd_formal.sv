@@ -252,17 +252,25 @@ module dma_rd_formal
   logic r_valid_q;
   logic r_last_q;
   logic r_err_q;
-  logic r_err_qq;
+  logic r_first_err_q;
+  logic r_first_err_qq;
+  logic burst_err_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_err_q   <= 1'b0;
-      r_err_qq  <= 1'b0;
+      r_valid_q      <= 1'b0;
+      r_err_q        <= 1'b0;
+      r_first_err_q  <= 1'b0;
+      r_first_err_qq <= 1'b0;
+      burst_err_seen <= 1'b0;
     end else begin
-      r_valid_q <= r_valid;
-      r_err_q   <= r_valid && r_resp[1];
-      r_err_qq  <= r_err_q;
+      r_valid_q      <= r_valid;
+      r_err_q        <= r_valid && r_resp[1];
+      r_first_err_q  <= r_valid && r_resp[1] && !burst_err_seen;
+      r_first_err_qq <= r_first_err_q;
+      if (r_valid) begin
+        burst_err_seen <= !r_last && (burst_err_seen || r_resp[1]);
+      end
     end
   end
 
@@ -276,9 +284,9 @@ module dma_rd_formal
   a_last_on_rlast :
   assert property (@(posedge clk) !rst_n || !(beat_valid && beat_last) || r_last_q);
 
-  // Every error beat raises err once, two cycles later
+  // The first error beat of each burst raises err once, two cycles later
   a_err_once :
-  assert property (@(posedge clk) !rst_n || (err == r_err_qq));
+  assert property (@(posedge clk) !rst_n || (err == r_first_err_qq));
 
   a_err_to_client :
   assert property (@(posedge clk) !rst_n || !beat_valid || (beat_err == r_err_q));
@@ -326,6 +334,20 @@ module dma_rd_formal
   assert property (@(posedge clk) !rst_n ||
       (SPAN_W'(dut.burst_count) ==
        (SPAN_W'(reads_open) + SPAN_W'(ar_valid) + SPAN_W'(pop_pending))));
+
+  // The design's per-burst error flag trails ours by its input stage
+  logic burst_err_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_err_seen_q <= 1'b0;
+    end else begin
+      burst_err_seen_q <= burst_err_seen;
+    end
+  end
+
+  a_err_seen :
+  assert property (@(posedge clk) !rst_n || (dut.burst_err_seen == burst_err_seen_q));
 
   a_queue_depth :
   assert property (@(posedge clk) !rst_n || (dut.burst_count <= 5'd16));

@@ -268,12 +268,18 @@ module sn_dma_rd
   assign beat_err = r_resp_q[1];
   assign rd_beat = r_valid_q;
 
-  // Response errors
+  // Response errors, the first of each burst
+  logic burst_err_seen;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_q <= 1'b0;
+      burst_err_seen <= 1'b0;
     end else begin
-      err_q <= r_valid_q && r_resp_q[1];
+      err_q <= r_valid_q && r_resp_q[1] && !burst_err_seen;
+      if (r_valid_q) begin
+        burst_err_seen <= !r_last_q && (burst_err_seen || r_resp_q[1]);
+      end
     end
   end
 

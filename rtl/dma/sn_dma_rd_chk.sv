@@ -131,12 +131,22 @@ module sn_dma_rd_chk #(
   a_last_on_rlast :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid && beat_last) |-> answer_last);
 
-  // Every error beat reaches the fault path once
+  // The first error beat of each burst reaches the fault path, later ones not
+  logic burst_err_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_err_seen <= 1'b0;
+    end else if (r_valid) begin
+      burst_err_seen <= !r_last && (burst_err_seen || r_resp[1]);
+    end
+  end
+
   a_err_once :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n, 2
   ) |-> (err == $past(
-      r_valid && r_resp[1], 2
+      r_valid && r_resp[1] && !burst_err_seen, 2
   )));
 
   // Bus beats owed to each client, so no burst outruns the room it asked for
