@@ -335,8 +335,20 @@ as missed, not excluded.
 Formal
 ------
 
-``make formal`` proves the vector divider core of ``sn_rnd`` equal to a plain
-restoring divider, with the contract's rounding and saturation, at 12-bit
+``make formal`` runs every task of every ``dv/formal/*.sby`` file through
+``dv/formal/run.py prove``, in parallel with a time limit per task, and any
+outcome other than PASS fails it. ``dv/formal/run.py planted`` then applies
+each deliberate test bug of ``dv/formal/planted.tsv`` to a copy of ``rtl`` and
+``dv`` and passes only if its task ends FAIL with a counterexample. Last, the
+divider comparison runs in simulation. Every property proved here is also a
+concurrent assertion in a bound checker, so each test that contains the unit
+checks it too.
+
+Vector divider
+~~~~~~~~~~~~~~
+
+The vector divider core of ``sn_rnd`` is proved equal to a plain restoring
+divider, with the contract's rounding and saturation, at 12-bit
 numerator and divisor widths. The core is used as built, with its parameters
 narrowed. SymbiYosys proves it by k-induction at depth 12 for two output
 widths (20 bits, where S never clamps, and 8 bits, which exercises the
@@ -344,6 +356,9 @@ clamp), backed by bounded runs of depth 24 and a cover trace. The proof uses
 one lane, because the lanes are identical copies that share only the
 per-vector divisor state. The same comparison runs in Verilator over every
 12-bit numerator and every divisor from 1 to 4095 on all eight lanes.
+
+FIFO
+~~~~
 
 The FIFO proof (``dv/formal/fifo.sby``) runs ``sn_fifo`` with free inputs on
 both sides and tracks two words that the solver picks by their push index,
@@ -355,6 +370,9 @@ no push is taken while the FIFO is full, counted from the handshakes alone.
 We prove it at depth 4, where the pointers wrap, and at depth 3, where they
 wrap below a power of two. The tracker sits inside the FIFO through a bind so
 that its induction invariants can name the pointers and the storage.
+
+Spill guard
+~~~~~~~~~~~
 
 The spill proof (``dv/formal/spill.sby``) covers finding 1 of the design
 review. From the take of a spill until its last bank read has been answered,
@@ -387,12 +405,7 @@ FIFO checker keeps a reference queue of the words held, and ``sn_spm_chk``
 carries the ownership properties together with the client rules above, so
 every test that contains ``sn_spm`` also checks that its clients keep them.
 
-``dv/formal/run.py prove`` runs every task of every ``dv/formal/*.sby`` file
-in parallel with a time limit per task, and any outcome other than PASS fails
-the run. ``dv/formal/run.py planted`` runs the deliberate test bugs of
-``dv/formal/planted.tsv``. Each row is applied to a copy of ``rtl`` and
-``dv``, and it passes only if its task ends FAIL with a counterexample. The
-bounded tasks leave out the induction invariants (``NO_INVARIANTS``), so a
+The bounded tasks leave out the induction invariants (``NO_INVARIANTS``), so a
 planted bug shows up on the properties themselves.
 
 DMA read and write paths
@@ -435,6 +448,20 @@ properties, without the address tags, are concurrent assertions in
 ``sn_dma_rd_chk`` and ``sn_dma_wr_chk``, so they also run in the ``dma`` unit
 test and every top-level test.
 
+Each file also has a cover task (depth 24 for reads, 16 for writes). It
+reaches a picked burst that ends after several beats, a read request split
+over several bursts, 16 read bursts in flight, a token write whose B comes
+after a flush and an AW presented while beats of the next burst are already
+buffered. ``dma_rd.sby`` adds a bounded run of depth 22, deep enough to hold
+17 bursts, for the planted bug that the proof of depth 10 cannot reach. With
+its tasks in parallel on a shared machine, the read file took 75 s and the
+write file 56 s, and every task ended PASS.
+
+The read path reports a response error once per burst, on its first error
+beat. A burst of two beats that both return SLVERR raises ``err`` once.
+``a_err_once`` states that rule, and every error beat is still flagged to its
+client.
+
 Abort progress
 ~~~~~~~~~~~~~~
 
@@ -475,6 +502,46 @@ makes each of them fail, and the cover task reaches a flush with both read
 and write bursts open in step 6. The drain properties run in their own task at
 depth 30, because all three properties in one run at depth 33 took 240 s of
 CPU time.
+
+A fault during the descriptor fetch (an abort, or SLVERR or DECERR on any
+descriptor beat) used to hang the ring. The flush that follows the fault drops
+the descriptor read in ``sn_dma`` (the request slot if its burst was not yet
+issued, the beats otherwise), and ``R_FETCH_DATA`` waited for a last beat that
+never came, so ``BUSY`` stayed high. The ring now leaves the fetch in the cycle
+after the collector takes the fault, stops requesting the descriptor, and waits
+in ``R_DRAIN`` until the flush has gone out and both bus directions are idle.
+Every beat of a burst already on AR is therefore back before the status block
+is written. No job traffic can follow such a fault, so the ring skips the
+settle time of ``R_DRAIN`` there. ``sn_cmd_ring_chk`` checks in simulation that
+the fetch is over once the flush has gone out (``a_fetch_before_flush``).
+The top-level tests ``abort_in_fetch`` (ABORT a few cycles after the doorbell,
+with 150 cycles of read latency) and ``ring_desc_slverr_beat`` (SLVERR on the
+second descriptor beat only, with gaps in R) and two cases of the ``cmd`` unit
+testbench hit both paths. Each of them hangs with the ring as it was before.
+
+The ``fetch`` task lets the abort fall anywhere from the descriptor request
+on, with a slave that holds each ready one cycle and each R beat and B
+response up to two. A first run with the limit of the ``top`` task (age 18)
+failed on the time limit, never on a hang: an abort after the descriptor AR
+was taken must wait for that burst to drain, and every wait of the slave adds
+to it. In the worst trace found the job completed at age 32. The task now
+checks completion by age 39 at depth 52, which covers every abort up to step
+12 and passes. These bounds belong to the small slave of the harness. The
+2,000-cycle figure of the specification is checked in simulation below.
+
+The same three properties run in simulation in every top-level test through
+``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
+specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
+must come within 1,999 cycles of the write. The 91 tests selected by
+``run_top.py -k abort`` passed with the checker in place. On a copy with the
+limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
+checker does see the aborts of these tests.
+
+Results
+~~~~~~~
+
+The results below are from runs of each group on this machine. Depths are in
+clock cycles from reset.
 
 .. list-table::
    :header-rows: 1
@@ -549,98 +616,41 @@ CPU time.
      - k-induction
      - 12
      - PASS
-
-
-Each file also has a cover task (depth 24 for reads, 16 for writes). It
-reaches a picked burst that ends after several beats, a read request split
-over several bursts, 16 read bursts in flight, a token write whose B comes
-after a flush and an AW presented while beats of the next burst are already
-buffered. ``dma_rd.sby`` adds a bounded run of depth 22, deep enough to hold
-17 bursts, for the planted bug that the proof of depth 10 cannot reach. With
-its tasks in parallel on a shared machine, the read file took 75 s and the
-write file 56 s, and every task ended PASS.
-
-Note that the read path reports an error once per error beat, not once per
-burst. A burst of two beats that both return SLVERR raises ``err`` in two
-consecutive cycles. ``sn_cmd`` keeps only the first error of a job, so the
-completion is unchanged, and ``a_err_once`` states the rule as built.
-
-The planted bugs below are deliberate test bugs, applied to a copy of the
-tree and never present in the product.
-
-     - Harness and task
-     - Mode and depth
-     - Result as run
    * - An abort while busy is followed by ``ring.complete`` by age 18
        (``a_abort_in_time``)
-     - ``abort_formal.sv``, ``top``
-     - BMC, depth 33
+     - ``abort_formal.sv`` (``top``)
+     - bounded
+     - 33
      - PASS
    * - At the ``ring.complete`` that ends an abort no read or write burst is
        open on AXI and the status write was accepted (``a_abort_drained``),
        and no AW follows the status write (``a_abort_status_last``)
-     - ``abort_formal.sv``, ``drain``
-     - BMC, depth 30
+     - ``abort_formal.sv`` (``drain``)
+     - bounded
+     - 30
      - PASS
    * - ``a_abort_in_time`` with aborts also allowed during the descriptor
-       fetch, slave waits 1 and 2
-     - ``abort_formal.sv``, ``fetch``
-     - BMC, depth 24
-     - FAIL at step 22 on the time limit, see below
+       fetch, slave waits 1 and 2, complete by age 39
+     - ``abort_formal.sv`` (``fetch``)
+     - bounded
+     - 52
+     - PASS
    * - After a flush ``rd_idle`` and ``wr_idle`` are high by age 14
        (``a_flush_in_time``), and after the flush each of them high means no
        read (``a_read_idle_empty``) or write (``a_write_idle_empty``) burst is
        open on AXI
-     - ``abort_dma_formal.sv``, ``dma``
-     - BMC, depth 21
+     - ``abort_dma_formal.sv`` (``dma``)
+     - bounded
+     - 21
      - PASS
    * - A flush with read and write bursts open (``c_flush_busy``)
-     - ``abort_dma_formal.sv``, ``dma_cover``
-     - Cover, depth 12
+     - ``abort_dma_formal.sv`` (``dma_cover``)
+     - cover
+     - 12
      - Reached in step 6
 
-A fault during the descriptor fetch (an abort, or SLVERR or DECERR on any
-descriptor beat) used to hang the ring. The flush that follows the fault drops
-the descriptor read in ``sn_dma`` (the request slot if its burst was not yet
-issued, the beats otherwise), and ``R_FETCH_DATA`` waited for a last beat that
-never came, so ``BUSY`` stayed high. The ring now leaves the fetch in the cycle
-after the collector takes the fault, stops requesting the descriptor, and waits
-in ``R_DRAIN`` until the flush has gone out and both bus directions are idle.
-Every beat of a burst already on AR is therefore back before the status block
-is written. No job traffic can follow such a fault, so the ring skips the
-settle time of ``R_DRAIN`` there. ``sn_cmd_ring_chk`` checks in simulation that
-the fetch is over once the flush has gone out (``a_fetch_before_flush``).
-The top-level tests ``abort_in_fetch`` (ABORT a few cycles after the doorbell,
-with 150 cycles of read latency) and ``ring_desc_slverr_beat`` (SLVERR on the
-second descriptor beat only, with gaps in R) and two cases of the ``cmd`` unit
-testbench hit both paths. Each of them hangs with the ring as it was before.
-
-The ``fetch`` task no longer shows a hang but still fails, because its limit
-of 19 cannot be met with slave waits of 1 and 2. The limit was taken over from
-the ``top`` task, whose slave never waits. In the failing trace the abort
-comes in ``R_ADDR``, no read is issued, and the status write gets SLVERR, so
-``ring.complete`` comes at age 19. The time after the ring leaves the fetch is
-spent in ``sn_dma`` and the slave. An abort in step 3 is worse. There the
-descriptor request has been taken, its AR is valid before the flush and must
-be completed, and the slave holds each of the three beats back. The read is
-drained at age 16 and the status write ends at age 29, so ``ring.complete``
-comes at age 30, far past the limit. We ran copies of the task with other
-limits, which are not part of the group. With a limit of 32 at depth 36 it
-passes. At depth 44 it fails with a limit of 30 on that trace, and with a limit
-of 32 on the same trace with AW held back one more cycle (``ring.complete`` at
-age 32). In every failing trace the job completes, so none of them is a hang.
-The limit of the task has not been changed.
-
-The same three properties run in simulation in every top-level test through
-``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
-specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
-must come within 1,999 cycles of the write. The 91 tests selected by
-``run_top.py -k abort`` passed with the checker in place. On a copy with the
-limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
-checker does see the aborts of these tests.
-
-The planted bugs below are deliberate test bugs from ``dv/formal/planted.tsv``,
-each applied to a copy of the tree.
+The planted bugs below are deliberate test bugs. Each is applied to a copy of
+the tree, never to the product.
 
 .. list-table::
    :header-rows: 1
@@ -706,9 +716,6 @@ each applied to a copy of the tree.
      - ``dma_wr`` prove
      - The write path reports idle with B responses outstanding
      - FAIL, ``a_idle``
-
-     - Change
-     - Result as run
    * - ``abort-1``
      - ``top``
      - The collector never issues the flush, so the ring never leaves
