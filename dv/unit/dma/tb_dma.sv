@@ -263,6 +263,7 @@ module tb_dma;
   logic ar_held = 1'b0;
   logic aw_held = 1'b0;
   longint r_beats = 0;
+  bit r_err_seen = 1'b0;
   longint w_beats = 0;
   longint perf_r_beats = 0;
   longint perf_w_beats = 0;
@@ -336,6 +337,7 @@ module tb_dma;
       report_q.delete();
       for (int c = 0; c < WR_CLIENTS; c++) wr_open[c].delete();
       r_index = 0;
+      r_err_seen = 1'b0;
       w_index = 0;
       last_r_due = 0;
       last_b_due = 0;
@@ -361,10 +363,15 @@ module tb_dma;
       // Read data
       if (rvalid && rready) begin
         r_beats++;
-        if (rresp[1]) err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr});
+        // Only the first error beat of a burst is reported
+        if (rresp[1] && !r_err_seen) begin
+          err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr});
+        end
+        r_err_seen = r_err_seen || rresp[1];
         if (r_index == ar_q[0].len) begin
           void'(ar_q.pop_front());
           r_index = 0;
+          r_err_seen = 1'b0;
         end else begin
           r_index++;
         end
