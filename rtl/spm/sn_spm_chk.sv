@@ -203,7 +203,7 @@ module sn_spm_chk #(
   // store into its rows.
   localparam int SPILL_READER = 6;
   localparam logic [2:0] TARGET_KV = 3'd4;
-  localparam int READS_W = 12;
+  localparam int READS_W = $clog2(C_CAP * H_CAP * 4 + 1);
 
   logic op_take;
   logic spill_open;
