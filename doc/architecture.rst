@@ -158,10 +158,11 @@ n < C spills every K/V block after it is stored. Every other step is a full
 prefill, as the contract's window rule requires once the window slides.
 
 Two ordering rules keep the cache coherent with the bank. A spill counts as
-done once its last record has been handed to ``sn_dma``, and no operation that
-writes the bank (the FFN phase, a fill, the next layer's K/V store) starts
-before every spill is done, because AWREADY can stall for as long as the slave
-likes. A fill is issued only once ``dma_ctl.wr_idle`` shows that every spill
+done once its last record has been handed to ``sn_dma``. The FFN phase, a
+fill and the next layer's K/V store do not start before every spill is done,
+because AWREADY can stall for as long as the slave likes. Within a layer the
+K/V store of the next 64-row block may start while the previous block's spill
+is pending, because it writes other rows. A fill is issued only once ``dma_ctl.wr_idle`` shows that every spill
 write has its response, so a record is never read before it has been written.
 
 ``sn_cmd_layer`` registers ``wr_idle`` before it reaches the fill's ``valid``,

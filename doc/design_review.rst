@@ -24,8 +24,10 @@ stands in the known-issues list of the README until it does.
        recompute.
      - high
      - A spill counts as done for ordering once its last record has left the
-       bank, and no F store write, fill or K/V store starts before every
-       pending spill is done.
+       bank. No F store write, fill or K/V store of the next layer starts
+       before every pending spill is done, and no K/V store writes a row
+       whose spill is pending. The formal spill proof (``make formal``,
+       ``spill``) and ``sn_spm_chk`` check this ownership.
      - Top-level tests ``kv_aw_stall_p5`` and ``kv_aw_stall_p15`` (cached
        generation with the write channel stalled and B delayed by 300 cycles),
        ``kv_slide_c16`` across the slide, all compared with the model's full
