@@ -496,7 +496,11 @@ or flushes that come early enough for the limit to elapse inside the depth.
 The abort age is 1 in the cycle after the ``ring.abort`` pulse, and the flush
 age is 1 in the cycle after the flush. The last descriptor beat reaches
 ``sn_cmd`` in step 11 at the earliest, so the ``top`` task checks aborts in
-steps 12 and 13. The ``drain`` task checks every completion after an abort up
+steps 12 and 13. Its limit was age 18 until ``sn_cmd_layer`` took ``wr_idle``
+through a flop and the write arbiter of ``sn_dma`` moved to the requests of the
+previous cycle. The first run after that change failed at age 19 on an abort
+in step 12, so the task now checks completion by age 19 at depth 34, one step
+deeper to keep the same two abort steps. The ``drain`` task checks every completion after an abort up
 to step 29, and the ``dma`` task checks flushes up to step 6. A planted bug
 makes each of them fail, and the cover task reaches a flush with both read
 and write bursts open in step 6. The drain properties run in their own task at
@@ -616,11 +620,11 @@ clock cycles from reset.
      - k-induction
      - 12
      - PASS
-   * - An abort while busy is followed by ``ring.complete`` by age 18
+   * - An abort while busy is followed by ``ring.complete`` by age 19
        (``a_abort_in_time``)
      - ``abort_formal.sv`` (``top``)
      - bounded
-     - 33
+     - 34
      - PASS
    * - At the ``ring.complete`` that ends an abort no read or write burst is
        open on AXI and the status write was accepted (``a_abort_drained``),
