@@ -998,10 +998,69 @@ pair that is no longer found is only reported. For example, while the write
 arbiter of ``sn_dma`` still took the client valids of the same cycle, the dma
 report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
 and the check failed on them. A unit that the synth step cannot read fails the
-check as well. At present the slang frontend stops with an internal error on
-``sn_rope`` and ``sn_rnd``.
+check as well. Before the epilogue interface carried one ``epi_beat_t``, the
+slang frontend stopped with an internal error on ``sn_rope`` and ``sn_rnd``,
+and the check has not been run on them since.
 
 The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
 client's request (``valid`` and ``region``) to the ``ready`` of the same or
 another client, through the arbiters of the shared regions, and none of them
 is registered or listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
+
+The synth step of the check also gives the size of each unit in the cut
+build. These figures come from the flow's synthesis statistics of the units
+that were run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+   * - csr
+     - 2,342
+     - 370
+     - 0
+   * - cmd
+     - 15,570
+     - 2,297
+     - 0
+   * - dma
+     - 49,484
+     - 8,756
+     - 0
+   * - wld
+     - 47,296
+     - 5,332
+     - 8
+   * - nrm
+     - 90,340
+     - 12,480
+     - 0
+   * - ffn
+     - 95,330
+     - 11,242
+     - 4
+   * - head
+     - 97,844
+     - 12,495
+     - 3
+   * - spm
+     - 497,061
+     - 96,857
+     - 8
+
+``make synth`` counted 3.06 million cells in the cut build and 2.69 million in
+the full one, although the cut build is smaller. The RAM wrapper maps an array
+to a fakeram macro only above 4,096 bits, and the arrays that the cut
+parameters shrink fall under that line and are built from flops. Counting the
+arrays of both elaborated builds gives 171 macros in the full build and 49 in
+the cut one, and 99,540 flop bits in the cut build against 19,584 in the full
+one. Most of the difference is the K/V code bank (32 arrays of 32 x 64 bits,
+65,536 bits), then the K/V maxima and the H buffer (5,120 bits each), the
+attention score buffer and the norm weights (4,096 bits each). At about five
+cells per flop in ``sn_spm`` that accounts for the gap. The full build was not
+synthesized again to confirm the split, and the wrapper's rule is unchanged.
+The per-unit cells and flops of ``make synth`` in both builds have not been
+recorded on this tree.

@@ -8,6 +8,11 @@ ring over APB4, and the engine reads weights and tokens and writes logits,
 tokens and completions over a 128-bit AXI4 master. Everything runs on one
 clock, targeted at 450 MHz on ASAP7.
 
+The contract writes the RMSNorm sum for its reference width only. At every
+other width the engine scales the sum of squares to the width, as
+`doc/interface.rst` (section Arithmetic) states. That is this block's reading
+of the contract, and confirmation by the model owners is outstanding.
+
 ```
               APB4                                      AXI4 master
                |                                             |
@@ -46,6 +51,12 @@ clock, targeted at 450 MHz on ASAP7.
   variable divisors by one reciprocal per vector with quotient and remainder
   correction. The corrected divider is proved equal to a restoring divider at
   12-bit widths.
+- RMSNorm at every width: u = R(8·ΣX², H) + 4295, divided by the head count
+  once per row with a reciprocal multiply and correction, and the contract's
+  24-iteration root.
+- Formal proofs at small sizes of FIFO ordering, the spill guard of the K/V
+  arrays, the ordering and counting rules of both DMA paths, and abort
+  progress (bounded), each also a concurrent assertion in simulation.
 - Faults end the job with a coded completion after the bus drains: bad
   descriptor, bad token, trit code 3, SLVERR, DECERR and abort. The ring never
   halts on its own.
@@ -85,11 +96,13 @@ make lint test elab
 | `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
 | `make elab` | Yosys reads both builds through slang, flattened and with the hierarchy kept as synthesis reads them, and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` |
-| `make formal` | SymbiYosys proof of the vector divider core against a restoring divider at 12-bit widths, and the same comparison in simulation over every 12-bit operand pair |
+| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, and the divider comparison runs in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
+| `make accept` | The customer's acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
 | `make synth` | ASAP7 synthesis of the full build through OpenROAD-flow-scripts, with each unit mapped on its own, and post-synthesis timing at the slow corner (`SYN_BUILD=cut` for the cut build; outside CI, see Known issues) |
 | `make pnr` | The stock OpenROAD flow unit by unit on the cut build, from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
+| `make pnr-ports` | The synthesized unit (`UNIT=name`) timed in OpenSTA for paths from an input port to an output port, failing on any path missing from `syn/pnr/port_paths.txt` or slower than its budget (outside CI) |
 | `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset |
 
 `.ci/run` installs what is missing, then runs `make lint test elab`,
@@ -100,24 +113,24 @@ make lint test elab
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list | `make test` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (240 tests) | `make test` |
+| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes pass (see Known issues for what was shortened at the maximum shape) | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
-| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,184,866 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
-| The same at a window of 9 | at most 1.25 | 1.07 (940,913 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
-| Abort to idle with the status written | 2,000 cycles | at most 149 cycles after the ABORT write in the abort tests | `make test` (`abort_*`) |
+| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,184,944 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
+| The same at a window of 9 | at most 1.25 | 1.07 (940,991 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
+| Abort to idle with the status written | 2,000 cycles | checked on every abort of the top-level list by `sn_cmd_abort_chk`; the largest time was not recorded on this tree | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines covered by the top-level list and unit tests | 90% | 98.3% (3,516 of 3,578), no exclusions | `make coverage` |
-| RTL branches covered | 90% | 96.6% (1,741 of 1,803), no exclusions | `make coverage` |
-| Cover points of the test plan | every one | 21 of 21 | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
-| Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), run before the last RTL edits of this tree (the epilogue beat carried as one `epi_beat_t` in `sn_epi_if` and a counter reset in `sn_cmd_job`) | `make synth` |
-| The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros) | `make synth SYN_BUILD=cut` |
+| RTL lines covered by the top-level list and unit tests | 90% | 98.1% of 3,666, no exclusions | `make coverage` |
+| RTL branches covered | 90% | 96.4% of 1,818, no exclusions | `make coverage` |
+| Cover points of the test plan | every one | 23 of 23 | `make coverage` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | FORMAL_TBD | `make formal` |
+| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | MUTANTS_TBD | `make mutants` |
+| Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
+| The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
 
-The `make perf` figures and the abort figure were taken before the last
-changes to status counting and spill issue. The abort tests still check the
-2,000-cycle bound on every run, and `make perf` was not repeated.
+The `make perf` and `make accept` figures are from this tree's RTL. All but three of those runs had the spill ownership checker as it was before its read counter was widened. The two full-window decode runs and `acc_max_kv_slide` stopped there on a false failure of that checker at 64 rows of 16 heads, and they were run again after the fix with the RTL unchanged.
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
@@ -130,8 +143,13 @@ and was not measured on its own.
 
 | Item | Reason |
 | --- | --- |
-| Clock after layout | The 450 MHz figures are after synthesis only. A full `make synth` took 56 minutes, and an earlier run was killed for lack of memory when other flows ran beside it. The worst paths are in `sn_spm` (X bank read data) and `sn_tmx` (first adder level of the dot product). Timing after placement and routing exists only for the units in the next row |
-| Place and route | `make pnr` passes for csr only. cmd routes with no DRC but fails setup by 143 ps at WC on a path from port to port (`dma_ctl.wr_idle` to `op_spm.valid` through `sn_cmd_layer`), and dma fails by 296 ps after global route on `ctl.flush` to the write clients' ready outputs, because the unit SDC gives each side of a unit port half the cycle. Both are paths inside `sn_top`, which meets timing after synthesis. They need a register on the handshake or unit port budgets taken from `sn_top`. rope's detailed route was killed twice for lack of memory on this 24 GiB machine, and ffn, nrm, rnd, wld, tmx, att, head and spm were not run |
-| Netlist checks | Only the csr netlist has been through `make pnr-xcheck`. The synthesized full netlist has not run a top-level test |
-| RMSNorm at D other than 128 | The contract writes u = 2 ΣX² + 4295 for the reference width and the engine and model follow it at every D. Whether the customer's tools scale the 2 with D is not confirmed (`doc/design_review.rst`, row 10) |
+| Clock after layout | The 450 MHz figures are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. Timing after placement and routing exists only for csr |
+| Place and route | `make pnr` passes for csr only. The two port-to-port paths that failed cmd and dma at unit level are now registered (`sn_cmd_layer` takes `wr_idle` through a flop, and `sn_dma` keeps `flush` off the client readies and arbitrates write requests of the previous cycle), but cmd and dma were not laid out again. A wld run on the earlier tree was stopped in global route with -968 ps of setup slack at `dma_rd.req_addr`, before its operation handshake was registered. rope, ffn, nrm, rnd, tmx, att, head and spm were not run |
+| Unit sizes for layout | Synthesized alone in the cut build (the synthesis step of `make pnr-ports`), csr has 2,342 cells, cmd 15,570, dma 49,484, wld 47,296, nrm 90,340, ffn 95,330, head 97,844 and spm 497,061. rope, rnd, att and tmx were not counted. Every unit but csr and cmd is past 40,000 cells, so its layout needs the reduced sizes of a layout-only build, which no parameter provides yet |
+| Cut build larger than the full build | `make synth` counted 3.06 million cells in the cut build against 2.69 million in the full one. The RAM wrapper maps only arrays over 4,096 bits to macros, and the smaller arrays of the cut build fall under that line and become flops: 99,540 bits against 19,584, mostly the K/V code bank (32 arrays of 32 x 64 bits), the K/V maxima, the H buffer, the attention score buffer and the norm weights. The wrapper's rule is not yet fixed for the cut build, and the split was counted from the elaborated arrays, not from a new synthesis |
+| Port paths | `make pnr-ports` passed for csr, cmd, dma, wld, nrm, ffn and head on the tree before the one-beat epilogue change. It fails for spm (70 paths through the region arbiters, up to 339 ps, neither registered nor listed). rope and rnd could not be read by the flow before that change and were not run after it, and att and tmx were not run. The budgets listed for nrm and ffn (222 ps) are a tenth of the cycle and were not taken from the timing of `sn_top` |
+| Netlist checks | Only the csr netlist has been through `make pnr-xcheck`. No synthesized netlist has run a top-level test |
+| RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
+| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once, the sampled jobs run 3 steps from an 8-token prompt, and scoring keeps the maximum image but runs with C = 16 in the descriptor. Scoring at C = 256 has not run at the maximum shape |
+| Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
