@@ -62,11 +62,12 @@ unit:
 	@# The default seed, then the extra seeds of the unit's seeds.txt, up to
 	@# the first failure
 	@cd $(BUILD)/unit/$(UNIT) && failed=0; \
+	  extra="$$(grep -v '^#' $(CURDIR)/dv/unit/$(UNIT)/plusargs.txt 2>/dev/null)"; \
 	  for seed in default $$(grep -v '^#' $(CURDIR)/dv/unit/$(UNIT)/seeds.txt 2>/dev/null); do \
 	    if [ $$seed = default ]; then log=run.log; args="$(SIM_ARGS)"; \
 	    else log=run_seed$$seed.log; \
 	      args="$(filter-out +verilator+seed+%,$(SIM_ARGS)) +verilator+seed+$$seed +seed=$$seed"; fi; \
-	    ./obj/sim $$args +vectors=. > $$log 2>&1; status=$$?; \
+	    ./obj/sim $$args $$extra +vectors=. > $$log 2>&1; status=$$?; \
 	    if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then echo "seed $$seed: passed"; \
 	    else tail -5 $$log; echo "seed $$seed: failed"; failed=1; break; fi; \
 	  done; \

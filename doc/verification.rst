@@ -951,6 +951,13 @@ in the product.
        only from ``R_STATUS_WAIT``, where the flop is written every cycle. The
        mutated module differs at its own output right after reset, so eqy on
        the module cannot prove it, and a proof over ``sn_top`` was not run
+   * - 7
+     - killed
+     - The mutant never frees an accumulator, so the ``mm`` test hangs and
+       its cycle watchdog stops it. At the default limit of 50 million cycles
+       that took longer than the runner's 15 minutes, so ``mm`` sets its
+       watchdog to 5 million cycles in ``dv/unit/mm/plusargs.txt`` (its seeds
+       end near 154,000)
    * - all others
      - killed
      - By their unit test

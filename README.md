@@ -124,8 +124,8 @@ make lint test elab
 | RTL lines covered by the top-level list and unit tests | 90% | 98.1% of 3,666, no exclusions | `make coverage` |
 | RTL branches covered | 90% | 96.4% of 1,818, no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 23 of 23 | `make coverage` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | FORMAL_TBD | `make formal` |
-| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | MUTANTS_TBD | `make mutants` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 17 of 17 deliberate test bugs fail their task | `make formal` |
+| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
 | Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
