@@ -32,7 +32,7 @@ module spill_track
   localparam int WR_KV = 5;
   localparam int WR_FILL = 6;
   localparam logic [2:0] TARGET_KV = 3'd4;
-  localparam int READS_W = 12;
+  localparam int READS_W = $clog2(C_CAP * H_CAP * 4 + 1);
 
   logic started = 1'b0;
 
