@@ -4,15 +4,16 @@
 PNR_UNITS := csr cmd dma wld rope spm head nrm ffn rnd att tmx
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 2
+SN_SIZE ?= layout
 
 # abc hangs under a dumb terminal or a long inherited TMPDIR, so it gets a
 # real TERM and a temporary folder in the build tree.
 PNR_TMPDIR = $(abspath $(PNR_DIR))/tmp
 PNR_ORFS = mkdir -p $(PNR_TMPDIR) && env TMPDIR=$(PNR_TMPDIR) TERM=xterm $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) UNIT=$(1) \
-  NUM_CORES=$(PNR_CORES)
+  NUM_CORES=$(PNR_CORES) SN_SIZE=$(SN_SIZE)
 PNR_REPORT = $(abspath $(PNR_DIR))/sn_$(1).rpt
-PNR_LOGS = $(abspath $(PNR_DIR))/logs/asap7/sn_$(1)/cut
+PNR_LOGS = $(abspath $(PNR_DIR))/logs/asap7/sn_$(1)/$(SN_SIZE)
 
 .PHONY: pnr pnr-unit
 
@@ -37,7 +38,7 @@ pnr-unit:
 # They only carry timing, so we keep those lines out of a failed build log.
 XCHECK_UNIT ?= csr
 XCHECK_DIR = $(PNR_DIR)/xcheck_$(XCHECK_UNIT)
-XCHECK_NETLIST = $(abspath $(PNR_DIR))/results/asap7/sn_$(XCHECK_UNIT)/cut/1_2_yosys.v
+XCHECK_NETLIST = $(abspath $(PNR_DIR))/results/asap7/sn_$(XCHECK_UNIT)/$(SN_SIZE)/1_2_yosys.v
 XCHECK_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 IVERILOG ?= iverilog
 VVP ?= vvp
@@ -83,7 +84,7 @@ pnr-ports-unit:
 	@libs="$$($(call PNR_ORFS,$(UNIT)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
 	  test -n "$$libs" || { echo "no WC libraries from the flow"; exit 2; }; \
 	  env SN_UNIT=$(UNIT) SN_PORTS_LIBS="$$libs" \
-	    SN_PORTS_NETLIST=$(abspath $(PNR_DIR))/results/asap7/sn_$(UNIT)/cut/1_2_yosys.v \
+	    SN_PORTS_NETLIST=$(abspath $(PNR_DIR))/results/asap7/sn_$(UNIT)/$(SN_SIZE)/1_2_yosys.v \
 	    SN_PORTS_SDC=$(abspath syn/pnr/constraints.sdc) SN_PORTS_ALLOW=$(abspath syn/pnr/port_paths.txt) \
 	    SN_PORTS_REPORT=$(call PORTS_REPORT,$(UNIT)) \
 	    $(STA) -no_init -no_splash -exit syn/pnr/ports.tcl > $(call PORTS_LOG,$(UNIT)) 2>&1; status=$$?; \

@@ -6,7 +6,13 @@ UNIT ?= csr
 export PLATFORM = asap7
 export DESIGN_NAME = sn_$(UNIT)
 export DESIGN_NICKNAME = sn_$(UNIT)
-export FLOW_VARIANT = cut
+# SN_SIZE=layout adds the layout-only sizes below, SN_SIZE=cut keeps the
+# units as the cut build of sn_top instantiates them.
+SN_SIZE ?= layout
+ifeq ($(filter $(SN_SIZE),layout cut),)
+  $(error SN_SIZE must be layout or cut)
+endif
+export FLOW_VARIANT = $(SN_SIZE)
 export WORK_HOME ?= $(SN_ROOT)/build/pnr
 
 # Sources
@@ -27,7 +33,17 @@ SN_PARAMS_rope = P_ROPE_CAP 32
 SN_PARAMS_nrm = H_CAP 4
 SN_PARAMS_att = C_CAP 32
 SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
-export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT))
+
+# Layout-only sizes
+# A unit past about 40,000 cells is laid out with fewer lanes, rows or
+# heads. The parameters below exist for this build only, and every path of
+# a remaining lane or row keeps its product depth.
+
+ifeq ($(SN_SIZE),layout)
+  export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
+else
+  export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT))
+endif
 
 # Memory macros
 SN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32
