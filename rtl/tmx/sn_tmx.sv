@@ -5,7 +5,10 @@
 // finished panel into the epilogue. A new matmul is taken as soon as the
 // last request of the current one has gone out, so its first panel can
 // accumulate while the previous one drains.
-module sn_tmx (
+module sn_tmx #(
+    // Fewer tile rows only in the layout build
+    parameter int BUILT_ROWS = sn_pkg::TILE_ROWS
+) (
     input logic clk,
     input logic rst_n,
     sn_job_if.unit job,
@@ -28,8 +31,9 @@ module sn_tmx (
   assign flush = job.flush;
 
   // Tile registers
-  logic [1:0][TILE_ROWS-1:0][TILE_COLS-1:0][1:0] tiles;
-  logic [1:0][TILE_ROWS-1:0][MINUS_W-1:0] minus;
+  logic [1:0][BUILT_ROWS-1:0][TILE_COLS-1:0][1:0] tiles;
+  logic [1:0][BUILT_ROWS-1:0][MINUS_W-1:0] minus;
+  logic [BEAT_ROWS-1:0][MINUS_W-1:0] beat_minus;
   logic [1:0][SLICE_W-1:0] tile_slice;
   logic [1:0] tile_last;
   logic [1:0] tile_panel_last;
@@ -51,16 +55,22 @@ module sn_tmx (
   assign in_dim = (tile.matrix == MAT_DOWN) ? job.job.f : FDIM_W'(job.job.d);
   assign slice_col = FDIM_W'(tile.slice) << 5;
 
+  always_comb begin
+    for (int q = 0; q < BEAT_ROWS; q++) begin
+      beat_minus[q] = '0;
+      for (int c = 0; c < TILE_COLS; c++) begin
+        beat_minus[q] = beat_minus[q] + MINUS_W'(tile.trits[q][c] == 2'd2);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tile.valid && tile.ready) begin
-      for (int q = 0; q < BEAT_ROWS; q++) begin
-        logic [MINUS_W-1:0] count;
-        count = '0;
-        for (int c = 0; c < TILE_COLS; c++) begin
-          count = count + MINUS_W'(tile.trits[q][c] == 2'd2);
+      for (int r = 0; r < BUILT_ROWS; r++) begin
+        if (tile.beat == 4'(r / BEAT_ROWS)) begin
+          tiles[load_sel][r] <= tile.trits[r%BEAT_ROWS];
+          minus[load_sel][r] <= beat_minus[r%BEAT_ROWS];
         end
-        tiles[load_sel][{tile.beat, 2'(q)}] <= tile.trits[q];
-        minus[load_sel][{tile.beat, 2'(q)}] <= count;
       end
       tile_slice[load_sel] <= tile.slice;
       tile_last[load_sel] <= tile.tile_last;
@@ -245,10 +255,12 @@ module sn_tmx (
   logic s3_init;
   logic s3_panel_end;
   logic [AMAX_W-1:0] s3_amax;
-  logic [TILE_ROWS-1:0][SUM_W-1:0] s3_sum;
+  logic [BUILT_ROWS-1:0][SUM_W-1:0] s3_sum;
   logic dot_busy;
 
-  sn_tmx_dot u_dot (
+  sn_tmx_dot #(
+      .BUILT_ROWS(BUILT_ROWS)
+  ) u_dot (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -284,7 +296,9 @@ module sn_tmx (
   assign perf.array_busy = dot_busy;
 
   // Accumulators and drain
-  sn_tmx_acc u_acc (
+  sn_tmx_acc #(
+      .BUILT_ROWS(BUILT_ROWS)
+  ) u_acc (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),

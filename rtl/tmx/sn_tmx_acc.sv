@@ -9,6 +9,7 @@
 module sn_tmx_acc
   import sn_pkg::*;
 #(
+    parameter int BUILT_ROWS = TILE_ROWS,  // fewer only in the layout build
     localparam int TAG_ROW_W = 6,
     localparam int SUM_W = 13
 ) (
@@ -40,7 +41,7 @@ module sn_tmx_acc
     input logic s3_init,
     input logic s3_panel_end,
     input logic [AMAX_W-1:0] s3_amax,
-    input logic [TILE_ROWS-1:0][SUM_W-1:0] s3_sum,
+    input logic [BUILT_ROWS-1:0][SUM_W-1:0] s3_sum,
 
     // Epilogue beats
     output logic epi_valid,
@@ -48,7 +49,7 @@ module sn_tmx_acc
     output epi_beat_t epi_beat
 );
 
-  localparam int ROW_W = TILE_ROWS * DOT_W;
+  localparam int ROW_W = BUILT_ROWS * DOT_W;
   localparam int HALF_ROWS = TILE_ROWS / 2;
   localparam int HALF_AW = $clog2(HALF_ROWS);
   localparam int BEAT_W_K = 3;
@@ -168,9 +169,9 @@ module sn_tmx_acc
   end
 
   // Read-modify-write
-  logic [TILE_ROWS-1:0][DOT_W-1:0] old_sum;
-  logic [TILE_ROWS-1:0][DOT_W-1:0] new_sum;
-  logic [TILE_ROWS-1:0][DOT_W-1:0] fwd_sum;
+  logic [BUILT_ROWS-1:0][DOT_W-1:0] old_sum;
+  logic [BUILT_ROWS-1:0][DOT_W-1:0] new_sum;
+  logic [BUILT_ROWS-1:0][DOT_W-1:0] fwd_sum;
 
   always_ff @(posedge clk) begin
     fwd3 <= fwd2;
@@ -180,7 +181,7 @@ module sn_tmx_acc
   end
 
   always_comb begin
-    for (int o = 0; o < TILE_ROWS; o++) begin
+    for (int o = 0; o < BUILT_ROWS; o++) begin
       if (s3_init) begin
         old_sum[o] = '0;
       end else if (fwd3) begin
@@ -284,7 +285,7 @@ module sn_tmx_acc
 
   always_ff @(posedge clk) begin
     if (cap) begin
-      row_sum <= ram_rdata[drain_sel][drain_row[0]];
+      row_sum <= (TILE_ROWS * DOT_W)'(ram_rdata[drain_sel][drain_row[0]]);
       row_amax <= amax_rdata[drain_sel];
       row_row <= panel_row[drain_sel] + POS_W'(drain_row);
       row_slot <= panel_slot[drain_sel] + SLOT_W'(drain_row);

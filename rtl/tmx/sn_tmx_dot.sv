@@ -6,6 +6,8 @@
 module sn_tmx_dot
   import sn_pkg::*;
 #(
+    // Fewer tile rows only in the layout build
+    parameter int BUILT_ROWS = TILE_ROWS,
     localparam int TAG_ROW_W = 6,
     localparam int PART_W = 11,
     localparam int SUM_W = 13,
@@ -27,8 +29,8 @@ module sn_tmx_dot
     input logic tag_panel_end,
 
     // Tile registers
-    input logic [1:0][TILE_ROWS-1:0][TILE_COLS-1:0][1:0] tiles,
-    input logic [1:0][TILE_ROWS-1:0][MINUS_W-1:0] minus,
+    input logic [1:0][BUILT_ROWS-1:0][TILE_COLS-1:0][1:0] tiles,
+    input logic [1:0][BUILT_ROWS-1:0][MINUS_W-1:0] minus,
     input logic [1:0] mask_low,
     input logic [1:0] mask_high,
 
@@ -49,7 +51,7 @@ module sn_tmx_dot
     output logic s3_init,
     output logic s3_panel_end,
     output logic [AMAX_W-1:0] s3_amax,
-    output logic [TILE_ROWS-1:0][SUM_W-1:0] s3_sum,
+    output logic [BUILT_ROWS-1:0][SUM_W-1:0] s3_sum,
 
     output logic busy
 );
@@ -105,14 +107,14 @@ module sn_tmx_dot
   assign free_sel = s1_sel;
 
   // Stage 2, sums of eight terms
-  logic [TILE_ROWS-1:0][GROUPS-1:0][PART_W-1:0] part;
-  logic [TILE_ROWS-1:0][GROUPS-1:0][PART_W-1:0] s2_part;
-  logic [TILE_ROWS-1:0][MINUS_W-1:0] s2_minus;
+  logic [BUILT_ROWS-1:0][GROUPS-1:0][PART_W-1:0] part;
+  logic [BUILT_ROWS-1:0][GROUPS-1:0][PART_W-1:0] s2_part;
+  logic [BUILT_ROWS-1:0][MINUS_W-1:0] s2_minus;
   logic s2_panel_end;
   logic [AMAX_W-1:0] s2_amax;
 
   always_comb begin
-    for (int o = 0; o < TILE_ROWS; o++) begin
+    for (int o = 0; o < BUILT_ROWS; o++) begin
       for (int g = 0; g < GROUPS; g++) begin
         logic [PART_W-1:0] acc;
         acc = '0;
@@ -143,7 +145,7 @@ module sn_tmx_dot
   // Stage 3, row sums
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      for (int o = 0; o < TILE_ROWS; o++) begin
+      for (int o = 0; o < BUILT_ROWS; o++) begin
         s3_sum[o] <= SUM_W'($signed(s2_part[o][0])) + SUM_W'($signed(s2_part[o][1])) +
             SUM_W'($signed(s2_part[o][2])) + SUM_W'($signed(s2_part[o][3])) + SUM_W'(s2_minus[o]);
       end
