@@ -114,12 +114,16 @@ module sn_tmx_acc
     end
   end
 
-  // Accumulator RAMs, indexed [buffer][row parity]
+  // Accumulator RAMs, indexed [buffer][row parity]. A layout build with few
+  // rows pads the RAM word past the flop limit of sn_ram_sp (4096 bits), so
+  // the RAMs stay on macros as in the product.
+  localparam int RAM_W = (ROW_W * HALF_ROWS > 4096) ? ROW_W : 4096 / HALF_ROWS + 1;
+
   logic [1:0][1:0] ram_en;
   logic [1:0][1:0] ram_we;
   logic [1:0][1:0][HALF_AW-1:0] ram_addr;
-  logic [1:0][1:0][ROW_W-1:0] ram_rdata;
-  logic [ROW_W-1:0] ram_wdata;
+  logic [1:0][1:0][RAM_W-1:0] ram_rdata;
+  logic [RAM_W-1:0] ram_wdata;
 
   logic fwd2;
   logic rd2;
@@ -155,7 +159,7 @@ module sn_tmx_acc
   for (genvar a = 0; a < 2; a++) begin : g_acc
     for (genvar p = 0; p < 2; p++) begin : g_parity
       sn_ram_sp #(
-          .WIDTH(ROW_W),
+          .WIDTH(RAM_W),
           .DEPTH(HALF_ROWS)
       ) u_ram (
           .clk(clk),
@@ -193,7 +197,7 @@ module sn_tmx_acc
     end
   end
 
-  assign ram_wdata = new_sum;
+  assign ram_wdata = RAM_W'(new_sum);
 
   // Row maxima, written with the first tile of a panel
   logic [1:0][AMAX_W-1:0] amax_rdata;
@@ -285,7 +289,7 @@ module sn_tmx_acc
 
   always_ff @(posedge clk) begin
     if (cap) begin
-      row_sum <= (TILE_ROWS * DOT_W)'(ram_rdata[drain_sel][drain_row[0]]);
+      row_sum <= (TILE_ROWS * DOT_W)'(ram_rdata[drain_sel][drain_row[0]][ROW_W-1:0]);
       row_amax <= amax_rdata[drain_sel];
       row_row <= panel_row[drain_sel] + POS_W'(drain_row);
       row_slot <= panel_slot[drain_sel] + SLOT_W'(drain_row);
