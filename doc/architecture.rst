@@ -197,6 +197,13 @@ and within a row eight outputs per beat in increasing output index. For a
 paired panel the beats alternate gate and up over the same eight indices
 (gate 0-7, up 0-7, gate 8-15, and so on).
 
+The unit layout builds ``sn_tmx`` with fewer tile rows, set by its parameter
+``BUILT_ROWS`` (64 in the product, 3 in the layout build). Each built row keeps
+its tile registers, the three dot stages and its 19-bit accumulator as in the
+product. The other rows have no logic, so they drain as zero. We pad the
+accumulator RAM word of a small build past the 4,096-bit flop limit of
+``sn_ram_sp``, so the RAMs stay on macros as they are in the product.
+
 The epilogue stages are fixed: ``sn_rnd`` scale (S(R(a m alpha, 127 2^18)) with
 alpha of the beat's layer and matrix), ``sn_rope`` (Q and K only, others pass),
 ``sn_rnd`` quantize (K and V only, per-head A8 over 32 values, out on
