@@ -87,9 +87,7 @@ module tb_axi_mem
   longint unsigned read_bursts = 0;
   longint unsigned write_bursts = 0;
   int unsigned fault_hits = 0;
-
-  assign rid = 4'd0;
-  assign bid = 4'd0;
+  bit random_ids = 1'b0;
 
   initial begin
     void'($value$plusargs("rd_lat=%d", rd_lat));
@@ -98,6 +96,7 @@ module tb_axi_mem
     void'($value$plusargs("bp_pct=%d", bp_pct));
     b_delay = bp_pct == 0 ? 0 : 8;
     void'($value$plusargs("b_delay=%d", b_delay));
+    random_ids = $test$plusargs("random_ids");
   end
 
   // file helpers
@@ -218,8 +217,10 @@ module tb_axi_mem
       rlast   <= 1'b0;
       rresp   <= RESP_OKAY;
       rdata   <= '0;
+      rid     <= '0;
       bvalid  <= 1'b0;
       bresp   <= RESP_OKAY;
+      bid     <= '0;
     end else begin
       cycle++;
 
@@ -249,6 +250,7 @@ module tb_axi_mem
           rdata  <= peek(burst.address + 16 * burst.beat);
           rresp  <= beat_in_fault(burst) ? burst.resp : RESP_OKAY;
           rlast  <= burst.beat + 1 == burst.beats;
+          rid    <= random_ids ? 4'($urandom) : 4'd0;
           rvalid <= 1'b1;
         end else begin
           rvalid <= 1'b0;
@@ -295,6 +297,7 @@ module tb_axi_mem
       if (!bvalid || bready) begin
         if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
           bresp  <= b_queue[0].resp;
+          bid    <= random_ids ? 4'($urandom) : 4'd0;
           bvalid <= 1'b1;
         end else begin
           bvalid <= 1'b0;

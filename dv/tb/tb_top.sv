@@ -856,6 +856,7 @@ module tb_top
   logic [15:0] answered_okay[bit [27:0]];
   logic [15:0] answered_error[bit [27:0]];
   int unsigned order_reports = 0;
+  int unsigned strobe_reports = 0;
 
   function automatic void load_results(string path);
     int fd;
@@ -957,6 +958,39 @@ module tb_top
     end
   endfunction
 
+  // Write strobes: all set, except on a generated token, which sets its own two
+  // bytes. The prompt is never written, not even its word neighbours.
+  function automatic void check_strobes(logic [31:0] line, logic [15:0] strobe);
+    if (jobs.size() == 0) return;
+    if (strobe == 16'h0 && strobe_reports < 4) begin
+      strobe_reports++;
+      fail($sformatf("write beat at %08h with no strobes", line));
+    end
+    for (int i = 0; i < 16; i++) begin
+      longint address = longint'(line) + i;
+      bit in_prompt = 1'b0;
+      bit in_generated = 1'b0;
+      string problem = "";
+      if (!strobe[i]) continue;
+      foreach (jobs[j]) begin
+        longint first = longint'(jobs[j].tokens);
+        longint prompt_end = first + 2 * longint'(jobs[j].prompt);
+        longint last = prompt_end + 2 * longint'(jobs[j].count);
+        if (address >= first && address < prompt_end) in_prompt = 1'b1;
+        if (address >= prompt_end && address < last) in_generated = 1'b1;
+      end
+      if (in_prompt) problem = "writes a prompt token";
+      else if (in_generated && strobe == 16'hFFFF) problem = "writes a whole line of tokens";
+      else if (!in_generated && strobe != 16'hFFFF)
+        problem = "has partial strobes outside the tokens";
+      if (problem != "" && strobe_reports < 4) begin
+        strobe_reports++;
+        fail($sformatf("write beat at %08h with strobes %04h %s", line, strobe, problem));
+      end
+      if (problem != "") return;
+    end
+  endfunction
+
   always @(posedge clk) begin
     int slot;
     write_burst_t burst;
@@ -1004,6 +1038,7 @@ module tb_top
       end
 
       if (wvalid && wready && writes_open.size() != 0) begin
+        check_strobes(writes_open[0].address + 32'(16 * write_beat), wstrb);
         beat_lines.push_back(writes_open[0].address + 32'(16 * write_beat));
         beat_strobes.push_back(wstrb);
         write_beat++;
@@ -1165,6 +1200,70 @@ module tb_top
     end
   endfunction
 
+  // K/V records
+
+  // Each line of kv_expect.hex is a line of a K/V record that the job may
+  // leave untouched or must fill with the model's codes and maxima.
+  typedef struct {
+    logic [31:0]  address;
+    logic [127:0] data;
+    logic [127:0] mask;
+    logic [127:0] start;
+  } kv_line_t;
+
+  kv_line_t kv_lines[$];
+
+  function automatic void load_kv_lines(string path);
+    int fd;
+    string text;
+    string words[$];
+    kv_line_t line;
+    fd = $fopen({path, "/kv_expect.hex"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      split_words(text, words);
+      if (words.size() != 3) continue;
+      line.address = 32'(hex_value(words[0]));
+      line.data = swap_bytes(hex_value(words[1]));
+      line.mask = swap_bytes(hex_value(words[2]));
+      line.start = memory.peek(line.address);
+      kv_lines.push_back(line);
+    end
+    $fclose(fd);
+    $display("[tb] %0d K/V record lines to check", kv_lines.size());
+  endfunction
+
+  function automatic void check_kv_lines();
+    int written = 0;
+    int untouched = 0;
+    int reports = 0;
+    if (kv_lines.size() == 0) return;
+    foreach (kv_lines[i]) begin
+      logic [127:0] actual = memory.peek(kv_lines[i].address);
+      if (((actual ^ kv_lines[i].data) & kv_lines[i].mask) == 0) written++;
+      else if (actual == kv_lines[i].start) untouched++;
+      else if (reports++ < 8)
+        fail($sformatf(
+             "K/V record line %08h: %032h, the model gives %032h under mask %032h",
+             kv_lines[i].address,
+             swap_bytes(
+                 actual
+             ),
+             swap_bytes(
+                 kv_lines[i].data
+             ),
+             swap_bytes(
+                 kv_lines[i].mask
+             )
+             ));
+    end
+    $display("METRIC kv_lines_written=%0d", written);
+    $display("METRIC kv_lines_untouched=%0d", untouched);
+    if (written == 0) fail("no K/V record line was written");
+  endfunction
+
   // end of test
 
   task automatic read_counter_registers();
@@ -1197,6 +1296,7 @@ module tb_top
     if (reason != "") fail(reason);
     mismatches = compare_memory(compared);
     check_status_counts();
+    check_kv_lines();
     $display("METRIC cycles=%0d", cycle);
     $display("METRIC bytes_read=%0d", memory.bytes_read);
     $display("METRIC bytes_written=%0d", memory.bytes_written);
@@ -1257,6 +1357,7 @@ module tb_top
     load_program({case_dir, "/apb.txt"});
     load_meta({case_dir, "/meta.txt"});
     load_results(case_dir);
+    load_kv_lines(case_dir);
     if ($value$plusargs("err_file=%s", err_file)) begin
       if (memory.load_faults(err_file) < 0) fail($sformatf("cannot open %s", err_file));
     end else begin

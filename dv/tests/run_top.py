@@ -131,7 +131,7 @@ def make_case(test, folder):
     if error:
         return folder, error
     # Only the image and the expected memory come from the model
-    for name in ("apb.txt", "meta.txt", "errors.txt", "results.txt", "clean.hex"):
+    for name in ("apb.txt", "meta.txt", "errors.txt", "results.txt", "clean.hex", "kv_expect.hex"):
         if os.path.exists(os.path.join(folder, name)):
             os.remove(os.path.join(folder, name))
     for name in os.listdir(source):
