@@ -8,7 +8,8 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from sn_model.case import ABORT_BOUND, CaseSpec, JobSpec, build_case  # noqa: E402
+from sn_model.case import (ABORT_BOUND, DATA_BASE, RING_BASE, CaseSpec, JobSpec,  # noqa: E402
+                           build_case)
 from sn_model.image import (MATRIX_INDEX, MAXIMUM, REFERENCE, FixedRow, ImageOptions,  # noqa: E402
                             Shape)
 from sn_model.jobs import CUT_BUILD, FULL_BUILD  # noqa: E402
@@ -27,6 +28,14 @@ def parse_shape(text):
 
 def parse_ints(text):
     return [int(v, 0) for v in text.split(",") if v]
+
+
+def parse_modes(text):
+    modes = text.split(",")
+    for mode in modes:
+        if mode not in ("greedy", "sampled", "score"):
+            raise argparse.ArgumentTypeError(f"unknown mode {mode}")
+    return modes
 
 
 def parse_bad_trit(text):
@@ -76,13 +85,16 @@ def make_parser():
     parser.add_argument("name")
     parser.add_argument("--out", help="case directory, build/cases/NAME by default")
     parser.add_argument("--shape", type=parse_shape, default=REFERENCE)
-    parser.add_argument("--mode", choices=("greedy", "sampled", "score"), default="greedy")
+    parser.add_argument("--mode", type=parse_modes, default=["greedy"],
+                        help="greedy, sampled or score, or a comma separated list giving job i "
+                             "the i-th")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--profile", choices=("normal", "stress"), default="normal")
     parser.add_argument("--prompt", type=parse_ints, help="token IDs, comma separated")
     parser.add_argument("--prompt-length", type=int, default=8)
     parser.add_argument("--gen", type=int, default=4, help="N, tokens to generate")
-    parser.add_argument("--context", type=int, help="C of the descriptor")
+    parser.add_argument("--context", type=parse_ints, help="C of the descriptor, or a comma "
+                        "separated list giving job i the i-th")
     parser.add_argument("--kv", action="store_true", help="set KV_EN")
     parser.add_argument("--words", action="append",
                         help="xorshift (default), zero, ones, boundary or a comma separated "
@@ -116,6 +128,9 @@ def make_parser():
                         help="cycles allowed from ABORT to the interrupt")
     parser.add_argument("--image-at-edge", action="store_true",
                         help="end the image on a page boundary with DECERR above it")
+    parser.add_argument("--ring-base", type=lambda v: int(v, 0), default=RING_BASE)
+    parser.add_argument("--data-base", type=lambda v: int(v, 0), default=DATA_BASE,
+                        help="4 KiB aligned address of the first buffer")
     return parser
 
 
@@ -125,8 +140,10 @@ def main():
     sources = [text if text in ("xorshift", "zero", "ones", "boundary") else parse_ints(text)
                for text in args.words or ["xorshift"]]
 
-    jobs = [JobSpec(mode=args.mode, prompt=args.prompt, prompt_length=args.prompt_length,
-                    N=args.gen, C=args.context, kv_en=args.kv,
+    contexts = args.context or [None]
+    jobs = [JobSpec(mode=args.mode[index % len(args.mode)], prompt=args.prompt,
+                    prompt_length=args.prompt_length, N=args.gen,
+                    C=contexts[index % len(contexts)], kv_en=args.kv,
                     words=sources[index % len(sources)], prompt_index=index,
                     bad_tokens=parse_pairs(args.bad_token, int), overrides=parse_pairs(args.override))
             for index in range(args.jobs)]
@@ -142,7 +159,8 @@ def main():
         trace_steps=tuple(args.trace), axi_error=args.axi_error,
         axi_error_on=args.axi_error_on, axi_error_at=args.axi_error_at,
         abort_after=args.abort_after,
-        abort_wait=args.abort_wait, image_at_edge=args.image_at_edge)
+        abort_wait=args.abort_wait, image_at_edge=args.image_at_edge,
+        ring_base=args.ring_base, data_base=args.data_base)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

@@ -10,7 +10,7 @@ from .image import ImageOptions, build_image, layout
 from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
                    SCORING, SLOT_BYTES, STATUS_OFFSET, Descriptor, JobResult, Status, Step,
                    boundary_word, descriptor_faults, run_job, scoring_windows, xorshift_words)
-from .model import load_model
+from .model import Trace, forward, load_model
 
 LINE = 16
 PAGE = 4096
@@ -90,6 +90,8 @@ class CaseSpec:
     abort_after: int = None         # cycles from the doorbell to ABORT of job 0
     abort_wait: int = ABORT_BOUND
     image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
+    ring_base: int = RING_BASE
+    data_base: int = DATA_BASE      # first buffer, the image unless it sits at an edge
 
 
 class Memory:
@@ -165,6 +167,7 @@ class PlacedJob:
     status_mask: tuple = (WORD_MASK,) * 4         # per status word
     clean: object = None    # result of the same job without an injected fault
     bounds: tuple = None    # (lowest, highest) GENERATED, then the same for SCORED
+    ring_base: int = RING_BASE
 
 
 def _prompt(spec, shape, seed, index):
@@ -278,7 +281,7 @@ def _apply(job, final):
         final.write(d.logits + 4 * d.V * row, np.asarray(values, dtype="<i4").tobytes())
     for index, token in result.tokens.items():
         final.write(d.tokens + 2 * index, int(token).to_bytes(2, "little"))
-    final.write(RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
+    final.write(job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
 
 
 def _write_results(out_dir, placed, clean, capacity):
@@ -332,7 +335,7 @@ def _expect_lines(job):
     size = job.sizes
     result = job.result
     vocabulary = job.descriptor.V
-    lines = [RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET]
+    lines = [job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET]
 
     # logit rows written, then the line after them
     written = 4 * vocabulary * len(result.logits)
@@ -354,6 +357,43 @@ def _expect_lines(job):
     else:
         lines += _line_span(base["kv"], base["kv"] + 2 * LINE)
     lines += _line_span(base["rand"], base["rand"] + align(max(size["rand"], 1), LINE) + LINE)
+    return lines
+
+
+def _kv_records(job, model, prompt):
+    """Lines of the K/V records an OK generation job leaves, when its window never slid.
+
+    Without a slide every position keeps its place from the first step on, so
+    whichever step wrote a record, it holds the K/V of the last window. The
+    padding after the maxima is masked. Returns (address, data, mask) lines.
+    """
+    d = job.descriptor
+    steps = job.result.steps
+    if not d.kv_en or d.mode == SCORING or job.result.status.code != OK or not steps:
+        return []
+    count = d.P + len(steps) - 1
+    if count > d.C:
+        return []
+    sequence = list(prompt) + [job.result.tokens[d.P + k] for k in range(len(steps) - 1)]
+    trace = Trace()
+    forward(model, sequence[:count], head_rows=[count - 1], trace=trace)
+    values = {(layer, name): rows for layer, name, rows in trace.entries}
+
+    shape = model.shape
+    size = _kv_record(shape)
+    lines = []
+    for layer in range(shape.L):
+        for position in range(count):
+            data = b"".join([
+                values[layer, "k_codes"][position].astype(np.int8).tobytes(),
+                values[layer, "v_codes"][position].astype(np.int8).tobytes(),
+                values[layer, "k_max"][position].astype("<u4").tobytes(),
+                values[layer, "v_max"][position].astype("<u4").tobytes()])
+            mask = b"\xff" * len(data) + bytes(size - len(data))
+            data += bytes(size - len(data))
+            base = d.kv + (layer * d.C + position) * size
+            for offset in range(0, size, LINE):
+                lines.append((base + offset, data[offset:offset + LINE], mask[offset:offset + LINE]))
     return lines
 
 
@@ -670,14 +710,16 @@ def build_case(case, out_dir):
         raise ValueError("an abort and a bus error do not go in one case")
 
     memory = Memory()
-    memory.add(RING_BASE, SLOT_BYTES * ring_size, 0)
-    allocator = Allocator(memory, DATA_BASE, case.skew)
+    if case.ring_base % SLOT_BYTES or case.data_base % PAGE:
+        raise ValueError("the ring base is 64-byte aligned and the data base 4 KiB aligned")
+    memory.add(case.ring_base, SLOT_BYTES * ring_size, 0)
+    allocator = Allocator(memory, case.data_base, case.skew)
     errors = []
 
     image = build_image(shape, case.image)
     if case.image_at_edge:
         # image ends on a page boundary, and the page above it answers DECERR
-        edge = align(DATA_BASE + len(image), PAGE)
+        edge = align(case.data_base + len(image), PAGE)
         image_base = edge - align(len(image), LINE)
         memory.add(image_base, align(len(image), LINE))
         allocator.cursor = edge + PAGE
@@ -690,7 +732,8 @@ def build_case(case, out_dir):
 
     placed = _place(case, memory, allocator, image_base)
     for job in placed:
-        slot = RING_BASE + SLOT_BYTES * job.slot
+        job.ring_base = case.ring_base
+        slot = case.ring_base + SLOT_BYTES * job.slot
         memory.write(slot, job.descriptor.pack(case.unused_bits))
         memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
         job.result = _run(job, memory, image, model, case.capacity, case.trace_steps)
@@ -719,7 +762,7 @@ def build_case(case, out_dir):
         for address, length in job.loose:
             if length > 0:
                 care.write(address, bytes(length))
-        status = RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET
+        status = case.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET
         care.write(status, b"".join(mask.to_bytes(4, "little") for mask in job.status_mask))
 
     os.makedirs(out_dir, exist_ok=True)
@@ -744,9 +787,23 @@ def build_case(case, out_dir):
 
     _write_results(out_dir, placed, clean, case.capacity)
 
+    records = []
+    for job in placed:
+        d = job.descriptor
+        if d.kv_en and d.mode != SCORING and not descriptor_faults(d, case.capacity):
+            prompt = np.frombuffer(memory.read(d.tokens, 2 * d.P), dtype="<u2").tolist()
+            records += _kv_records(job, model, prompt)
+    path = os.path.join(out_dir, "kv_expect.hex")
+    if records:
+        with open(path, "w") as handle:
+            for address, data, mask in records:
+                handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()}\n")
+    elif os.path.exists(path):
+        os.remove(path)
+
     cycles = sum(_estimate_cycles(shape, job.work) for job in placed)
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
-        handle.write("\n".join(_apb_program(case, placed, RING_BASE, ring_size, cycles)) + "\n")
+        handle.write("\n".join(_apb_program(case, placed, case.ring_base, ring_size, cycles)) + "\n")
 
     meta = {
         "name": case.name,

@@ -3,7 +3,7 @@ import re
 import numpy as np
 
 from sn_model.case import LINE, RING_BASE, CaseSpec, JobSpec, build_case
-from sn_model.image import REFERENCE, ImageOptions, layout
+from sn_model.image import REFERENCE, ImageOptions, Shape, layout
 from sn_model.jobs import OK, SAMPLED, SLOT_BYTES, Descriptor, descriptor_faults, run_job
 
 HEX_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32}$")
@@ -35,10 +35,10 @@ class LineMemory:
             line[byte % LINE] = value
 
 
-def replay(memory, slots):
+def replay(memory, slots, ring_base=RING_BASE):
     """Run every slot again from memory.hex alone and apply its writes."""
     for slot in range(slots):
-        d = Descriptor.unpack(memory.read(RING_BASE + SLOT_BYTES * slot, 48))
+        d = Descriptor.unpack(memory.read(ring_base + SLOT_BYTES * slot, 48))
         image = tokens = words = None
         if not descriptor_faults(d):
             image = memory.read(d.image, layout(d.shape).size)
@@ -50,7 +50,7 @@ def replay(memory, slots):
             memory.write(d.logits + 4 * d.V * row, np.asarray(values, dtype="<i4").tobytes())
         for index, token in result.tokens.items():
             memory.write(d.tokens + 2 * index, int(token).to_bytes(2, "little"))
-        memory.write(RING_BASE + SLOT_BYTES * slot + 48, result.status.pack())
+        memory.write(ring_base + SLOT_BYTES * slot + 48, result.status.pack())
 
 
 def test_reference_case_files(tmp_path):
@@ -101,3 +101,22 @@ def test_reference_case_files(tmp_path):
     meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
     assert meta["codes"] == "1,1,1,2,3"
     assert (tmp_path / "trace.txt").stat().st_size > 0
+
+
+def test_high_addresses(tmp_path):
+    jobs = [JobSpec(mode="greedy", prompt_length=6, N=2, kv_en=True),
+            JobSpec(mode="score", prompt_length=12, C=4, prompt_index=1)]
+    case = CaseSpec(name="high", shape=Shape(1, 1, 48, 68, 8, 8), jobs=jobs,
+                    ring_base=0xFFFFFF40, data_base=0x80000000)
+    placed = build_case(case, tmp_path)
+    assert [job.result.status.code for job in placed] == [OK, OK]
+    assert all(address >= 0x80000000 for job in placed for address in job.buffers.values())
+
+    memory = LineMemory(tmp_path / "memory.hex")
+    replay(memory, len(jobs), ring_base=0xFFFFFF40)
+    with open(tmp_path / "expect.hex") as handle:
+        lines = [text.split() for text in handle]
+    assert {"FFFFFF70", "FFFFFFB0"} <= {address for address, _, _ in lines}
+    for address, data, _ in lines:
+        assert memory.read(int(address, 16), LINE).hex().upper() == data
+    assert "W 010 FFFFFF40" in (tmp_path / "apb.txt").read_text().splitlines()
