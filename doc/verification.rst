@@ -123,6 +123,9 @@ deltas past 1024, and makes every argmax a tie.
        ``GENERATED`` and ``SCORED`` the model allows
    * - ``clean.hex``
      - Token and logit buffers as the fault-free run leaves them
+   * - ``kv_expect.hex``
+     - K/V records of generation jobs with ``KV_EN`` whose window never slid,
+       with the padding of each record masked
 
 Three options set chosen values over the random image. ``--embed-row
 TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
@@ -185,6 +188,15 @@ of o in layer 0 is +1, so every element of the attention branch takes the
 same value, which saturates the residual on the rail of the embedding. Rows 0
 to 2 of the prompt 3, 3, 3, 10 are full scale.
 
+A few more options place the jobs and fill the image. ``--mode`` and
+``--context`` take a comma separated list that gives job i its i-th entry, so
+one ring can mix modes and context lengths (``audit_ring_modes``).
+``--ring-base`` and ``--data-base`` move the ring and the buffers, and the
+``audit_high_addresses`` tests put the ring in the last 256 bytes of the 32-bit
+space and every buffer above 2 GiB. ``--container-junk`` sets random bits above
+the field of every container in the image (alpha, g, cos, sin, EXP and
+SIGMOID), which the engine must ignore.
+
 Cases that need a host program written by hand are kept in
 ``dv/tests/cases``. Where such a case also needs a model image, its folder
 holds the program and a ``model.txt`` with the ``gen_case.py`` arguments, and
@@ -224,6 +236,23 @@ each job that were answered OKAY from the first, and checks the count against
 the status block, the model's range and the fault-free run. A status block
 issued while a data write of its job is still unanswered is an error, and so
 is any write of a job after its status block.
+
+Every write beat is checked against the strobe rule of the interface
+specification. A beat with any strobe clear may write only generated tokens of
+a job, a beat with every strobe set may not touch a generated token, and no
+strobe may touch a prompt token, so the neighbour of a token at an odd index
+is never written. The check takes the buffers from ``results.txt`` and is
+therefore off in hand-written cases without one. The memory model answers
+with ``rid`` and ``bid`` zero, or with a random ID on every beat and response
+under ``+random_ids``, because the engine must not check them.
+
+The K/V records are checked where the model can place them. In a generation
+job with ``KV_EN`` whose window never slid, every position keeps its place,
+so any record the engine writes must hold the K codes, V codes and maxima of
+the last window at its address in the layout of the interface specification.
+Each line of ``kv_expect.hex`` must either match the model or still hold the
+fill of the buffer, and at least one line of the case must match, because the
+engine spills the records of every cached layer.
 
 ``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
 generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test

@@ -129,6 +129,8 @@ def make_parser():
     parser.add_argument("--image-at-edge", action="store_true",
                         help="end the image on a page boundary with DECERR above it")
     parser.add_argument("--ring-base", type=lambda v: int(v, 0), default=RING_BASE)
+    parser.add_argument("--skip-slots", type=int, default=0,
+                        help="zero descriptors ahead of the jobs, run by a doorbell of their own")
     parser.add_argument("--data-base", type=lambda v: int(v, 0), default=DATA_BASE,
                         help="4 KiB aligned address of the first buffer")
     return parser
@@ -160,7 +162,7 @@ def main():
         axi_error_on=args.axi_error_on, axi_error_at=args.axi_error_at,
         abort_after=args.abort_after,
         abort_wait=args.abort_wait, image_at_edge=args.image_at_edge,
-        ring_base=args.ring_base, data_base=args.data_base)
+        ring_base=args.ring_base, data_base=args.data_base, skip_slots=args.skip_slots)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

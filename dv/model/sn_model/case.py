@@ -7,7 +7,7 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from .image import ImageOptions, build_image, layout
-from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
+from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
                    SCORING, SLOT_BYTES, STATUS_OFFSET, Descriptor, JobResult, Status, Step,
                    boundary_word, descriptor_faults, run_job, scoring_windows, xorshift_words)
 from .model import Trace, forward, load_model
@@ -92,6 +92,7 @@ class CaseSpec:
     image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
     ring_base: int = RING_BASE
     data_base: int = DATA_BASE      # first buffer, the image unless it sits at an edge
+    skip_slots: int = 0             # zero descriptors ahead of the jobs, run first
 
 
 class Memory:
@@ -216,7 +217,7 @@ def _place(case, memory, allocator, image_base):
         for name, value in spec.overrides.items():
             setattr(descriptor, name, value)
         placed.append(PlacedJob(
-            spec=spec, descriptor=descriptor, slot=index,
+            spec=spec, descriptor=descriptor, slot=case.skip_slots + index,
             buffers={"tokens": tokens, "logits": logits, "kv": kv, "rand": rand},
             sizes={"prompt": P, "tokens": token_bytes, "logits": logit_bytes,
                    "kv": kv_bytes, "rand": rand_bytes}))
@@ -657,6 +658,20 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
         read(REG_RING_HEAD, 0, 0xFFFF)
         read(REG_STATUS, 0, 0x3)
 
+    # zero descriptors ahead of the jobs, each one BAD_DESCRIPTOR
+    skip = case.skip_slots
+    if skip:
+        write(REG_RING_TAIL, skip)
+        lines.append(f"WAIT_IRQ {cycles}")
+        lines.append(f"WAIT_IDLE {cycles}")
+        read(REG_RING_HEAD, skip, 0xFFFF)
+        read(REG_IRQ_STATUS, IRQ_ERROR, 0x3)
+        read(REG_ERR_CODE, ERR_VALID | BAD_DESCRIPTOR, 0x800001FF)
+        read(REG_ERR_DETAIL, 0, WORD_MASK)
+        read(REG_ERR_SLOT, 0, 0xFFFF)
+        write(REG_ERR_CODE, ERR_VALID)
+        write(REG_IRQ_STATUS, 0x3)
+
     # doorbells, each batch checked and cleared before the next
     count = len(placed)
     if case.abort_after is not None:
@@ -672,7 +687,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
                 write(REG_RING_TAIL, (index + 1) % ring_size)
                 lines.append("DELAY 200")
         else:
-            write(REG_RING_TAIL, (batch[-1] + 1) % ring_size)
+            write(REG_RING_TAIL, (skip + batch[-1] + 1) % ring_size)
         lines.append(f"WAIT_IRQ {cycles}")
         lines.append(f"WAIT_IDLE {cycles}")
 
@@ -682,7 +697,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
         write(REG_IRQ_STATUS, 0x3)
         read(REG_IRQ_STATUS, 0, 0x3)
 
-    read(REG_RING_HEAD, count % ring_size, 0xFFFF)
+    read(REG_RING_HEAD, (skip + count) % ring_size, 0xFFFF)
     read(REG_STATUS, 0, 0x3)
 
     failed = [job for job in placed if job.result.status.code != OK]
@@ -697,12 +712,14 @@ def build_case(case, out_dir):
     """Write memory.hex, expect.hex, apb.txt, meta.txt and an optional trace."""
     shape = case.shape
     count = len(case.jobs)
-    ring_size = case.ring_size or count + 1
+    ring_size = case.ring_size or case.skip_slots + count + 1
+    if case.skip_slots and (case.doorbell != "once" or case.abort_after is not None):
+        raise ValueError("zero descriptors ahead of the jobs need a single doorbell and no abort")
     if case.doorbell not in ("once", "each", "wrap"):
         raise ValueError(f"unknown doorbell {case.doorbell}")
     if case.doorbell == "wrap" and (ring_size != count or count < 2):
         raise ValueError("a wrap case uses a ring of exactly as many slots as jobs")
-    if case.doorbell != "wrap" and ring_size <= count:
+    if case.doorbell != "wrap" and ring_size <= case.skip_slots + count:
         raise ValueError("the ring needs a free slot beyond the jobs")
     if case.abort_after is not None and (count < 2 or case.doorbell != "once"):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
@@ -750,6 +767,9 @@ def build_case(case, out_dir):
     final = memory.copy()
     for job in placed:
         _apply(job, final)
+    skipped = [case.ring_base + SLOT_BYTES * slot + STATUS_OFFSET for slot in range(case.skip_slots)]
+    for address in skipped:
+        final.write(address, Status(BAD_DESCRIPTOR).pack())
     clean = memory.copy()
     for job in placed:
         _apply(replace(job, result=job.clean), clean)
@@ -768,7 +788,7 @@ def build_case(case, out_dir):
     os.makedirs(out_dir, exist_ok=True)
     memory.write_hex(os.path.join(out_dir, "memory.hex"))
 
-    checked = []
+    checked = list(skipped)
     for job in placed:
         checked += _expect_lines(job)
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
@@ -801,7 +821,7 @@ def build_case(case, out_dir):
     elif os.path.exists(path):
         os.remove(path)
 
-    cycles = sum(_estimate_cycles(shape, job.work) for job in placed)
+    cycles = sum(_estimate_cycles(shape, job.work) for job in placed) + 400 * case.skip_slots
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
         handle.write("\n".join(_apb_program(case, placed, case.ring_base, ring_size, cycles)) + "\n")
 

@@ -120,3 +120,16 @@ def test_high_addresses(tmp_path):
     for address, data, _ in lines:
         assert memory.read(int(address, 16), LINE).hex().upper() == data
     assert "W 010 FFFFFF40" in (tmp_path / "apb.txt").read_text().splitlines()
+
+
+def test_skipped_slots(tmp_path):
+    case = CaseSpec(name="skip", shape=Shape(1, 1, 48, 68, 8, 8), skip_slots=3,
+                    jobs=[JobSpec(mode="greedy", prompt_length=4, N=1)])
+    placed = build_case(case, tmp_path)
+    assert placed[0].slot == 3
+    expect = {text.split()[0]: text.split()[1] for text in open(tmp_path / "expect.hex")}
+    for slot in range(3):
+        assert expect[f"{RING_BASE + SLOT_BYTES * slot + 48:08X}"] == "02" + "00" * 15
+    program = (tmp_path / "apb.txt").read_text().splitlines()
+    assert program.index("W 018 00000003") < program.index("W 018 00000004")
+    assert "R 01C 00000004 0000FFFF" in program
