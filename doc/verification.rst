@@ -856,7 +856,7 @@ each word, as the contract says.
      - 81, 32
      - 129, 64
      - 193, 128
-     - 33, 16
+     - 257, 256 (also 81, 64 and 33, 16)
    * - Sampled, P and N of each job
      - 9, 8
      - 12, 6
@@ -868,13 +868,18 @@ The maximum shape had to be cut down. There a window of 254 tokens took
 logits row streams the whole 4 MiB embedding at 16 bytes a cycle, which is
 262k cycles. Greedy generation and cached decode therefore slide only once,
 and the sampled jobs run three steps on an 8-token prompt, as three separate
-tests so that they can run in parallel. Scoring keeps the maximum image but sets C = 16 in the
-descriptor, so its windows end at 16, 24 and 32. At C = 256 it would need at
-least 257 rows, over 80M cycles.
+tests so that they can run in parallel. Scoring at C = 256 needs a prompt of
+257 tokens and writes 256 rows from one window, about 80M cycles. Two more
+scoring jobs keep the maximum image with a smaller C in the descriptor, so
+their windows end at 64 and 80 (C = 64) and at 16, 24 and 32 (C = 16).
 
-The last run passed all 18 tests in 81 minutes with ``JOBS=3``. The machine was
-heavily loaded by other flows for the first 50 minutes, and the three longest
-tests took about 52 minutes each.
+The last run passed all 18 tests of the list as it was then in 81 minutes
+with ``JOBS=3``. The machine was heavily loaded by other flows for the first 50
+minutes, and the three longest tests took about 52 minutes each.
+``acc_max_score_c64`` was added later and passed on its own in 46 minutes, at
+9,800 cycles a second of wall time on the loaded machine.
+``acc_max_score_c256`` has not run. At that rate its 80M cycles would take
+about 2.3 hours.
 
 .. list-table::
    :header-rows: 1
@@ -891,6 +896,9 @@ tests took about 52 minutes each.
    * - ``acc_l6_score``
      - 27,111,963
      - 52
+   * - ``acc_max_score_c64``
+     - 26,962,972
+     - 46
    * - ``acc_max_score_c16``
      - 11,412,923
      - 13

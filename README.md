@@ -113,8 +113,8 @@ make lint test elab
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (240 tests) | `make test` |
-| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes pass (see Known issues for what was shortened at the maximum shape) | `make accept` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (266 tests), with write strobes and K/V records also checked | `make test` (the list was run in four parts with `run_top.py -j 2`) |
+| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes pass in the last whole run, and `acc_max_score_c64`, added since, passes on its own. `acc_max_score_c256` has not run (see Known issues) | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,184,944 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
 | The same at a window of 9 | at most 1.25 | 1.07 (940,991 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
@@ -150,6 +150,6 @@ and was not measured on its own.
 | Port paths | `make pnr-ports` passed for csr, cmd, dma, wld, nrm, ffn and head on the tree before the one-beat epilogue change. It fails for spm (70 paths through the region arbiters, up to 339 ps, neither registered nor listed). rope and rnd could not be read by the flow before that change and were not run after it, and att and tmx were not run. The budgets listed for nrm and ffn (222 ps) are a tenth of the cycle and were not taken from the timing of `sn_top` |
 | Netlist checks | Only the csr netlist has been through `make pnr-xcheck`. No synthesized netlist has run a top-level test |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
-| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once, the sampled jobs run 3 steps from an 8-token prompt, and scoring keeps the maximum image but runs with C = 16 in the descriptor. Scoring at C = 256 has not run at the maximum shape |
+| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window, about 80M cycles) is in the list but has not run, because at the 9,800 cycles a second measured on the loaded machine it needs about 2.3 hours. Scoring with the maximum image ran at C = 64 (`acc_max_score_c64`, windows ending at 64 and 80, passed) and C = 16 |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
