@@ -123,6 +123,9 @@ deltas past 1024, and makes every argmax a tie.
        ``GENERATED`` and ``SCORED`` the model allows
    * - ``clean.hex``
      - Token and logit buffers as the fault-free run leaves them
+   * - ``kv_expect.hex``
+     - K/V records of generation jobs with ``KV_EN`` whose window never slid,
+       with the padding of each record masked
 
 Three options set chosen values over the random image. ``--embed-row
 TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
@@ -185,6 +188,15 @@ of o in layer 0 is +1, so every element of the attention branch takes the
 same value, which saturates the residual on the rail of the embedding. Rows 0
 to 2 of the prompt 3, 3, 3, 10 are full scale.
 
+A few more options place the jobs and fill the image. ``--mode`` and
+``--context`` take a comma separated list that gives job i its i-th entry, so
+one ring can mix modes and context lengths (``audit_ring_modes``).
+``--ring-base`` and ``--data-base`` move the ring and the buffers, and the
+``audit_high_addresses`` tests put the ring in the last 256 bytes of the 32-bit
+space and every buffer above 2 GiB. ``--container-junk`` sets random bits above
+the field of every container in the image (alpha, g, cos, sin, EXP and
+SIGMOID), which the engine must ignore.
+
 Cases that need a host program written by hand are kept in
 ``dv/tests/cases``. Where such a case also needs a model image, its folder
 holds the program and a ``model.txt`` with the ``gen_case.py`` arguments, and
@@ -224,6 +236,23 @@ each job that were answered OKAY from the first, and checks the count against
 the status block, the model's range and the fault-free run. A status block
 issued while a data write of its job is still unanswered is an error, and so
 is any write of a job after its status block.
+
+Every write beat is checked against the strobe rule of the interface
+specification. A beat with any strobe clear may write only generated tokens of
+a job, a beat with every strobe set may not touch a generated token, and no
+strobe may touch a prompt token, so the neighbour of a token at an odd index
+is never written. The check takes the buffers from ``results.txt`` and is
+therefore off in hand-written cases without one. The memory model answers
+with ``rid`` and ``bid`` zero, or with a random ID on every beat and response
+under ``+random_ids``, because the engine must not check them.
+
+The K/V records are checked where the model can place them. In a generation
+job with ``KV_EN`` whose window never slid, every position keeps its place,
+so any record the engine writes must hold the K codes, V codes and maxima of
+the last window at its address in the layout of the interface specification.
+Each line of ``kv_expect.hex`` must either match the model or still hold the
+fill of the buffer, and at least one line of the case must match, because the
+engine spills the records of every cached layer.
 
 ``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
 generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test
@@ -827,7 +856,7 @@ each word, as the contract says.
      - 81, 32
      - 129, 64
      - 193, 128
-     - 33, 16
+     - 257, 256 (also 81, 64 and 33, 16)
    * - Sampled, P and N of each job
      - 9, 8
      - 12, 6
@@ -839,13 +868,18 @@ The maximum shape had to be cut down. There a window of 254 tokens took
 logits row streams the whole 4 MiB embedding at 16 bytes a cycle, which is
 262k cycles. Greedy generation and cached decode therefore slide only once,
 and the sampled jobs run three steps on an 8-token prompt, as three separate
-tests so that they can run in parallel. Scoring keeps the maximum image but sets C = 16 in the
-descriptor, so its windows end at 16, 24 and 32. At C = 256 it would need at
-least 257 rows, over 80M cycles.
+tests so that they can run in parallel. Scoring at C = 256 needs a prompt of
+257 tokens and writes 256 rows from one window, about 80M cycles. Two more
+scoring jobs keep the maximum image with a smaller C in the descriptor, so
+their windows end at 64 and 80 (C = 64) and at 16, 24 and 32 (C = 16).
 
-The last run passed all 18 tests in 81 minutes with ``JOBS=3``. The machine was
-heavily loaded by other flows for the first 50 minutes, and the three longest
-tests took about 52 minutes each.
+The last run passed all 18 tests of the list as it was then in 81 minutes
+with ``JOBS=3``. The machine was heavily loaded by other flows for the first 50
+minutes, and the three longest tests took about 52 minutes each.
+``acc_max_score_c64`` was added later and passed on its own in 46 minutes, at
+9,800 cycles a second of wall time on the loaded machine.
+``acc_max_score_c256`` has not run. At that rate its 80M cycles would take
+about 2.3 hours.
 
 .. list-table::
    :header-rows: 1
@@ -862,6 +896,9 @@ tests took about 52 minutes each.
    * - ``acc_l6_score``
      - 27,111,963
      - 52
+   * - ``acc_max_score_c64``
+     - 26,962,972
+     - 46
    * - ``acc_max_score_c16``
      - 11,412,923
      - 13

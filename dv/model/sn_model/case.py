@@ -7,10 +7,10 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from .image import ImageOptions, build_image, layout
-from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
+from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
                    SCORING, SLOT_BYTES, STATUS_OFFSET, Descriptor, JobResult, Status, Step,
                    boundary_word, descriptor_faults, run_job, scoring_windows, xorshift_words)
-from .model import load_model
+from .model import Trace, forward, load_model
 
 LINE = 16
 PAGE = 4096
@@ -90,6 +90,9 @@ class CaseSpec:
     abort_after: int = None         # cycles from the doorbell to ABORT of job 0
     abort_wait: int = ABORT_BOUND
     image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
+    ring_base: int = RING_BASE
+    data_base: int = DATA_BASE      # first buffer, the image unless it sits at an edge
+    skip_slots: int = 0             # zero descriptors ahead of the jobs, run first
 
 
 class Memory:
@@ -165,6 +168,7 @@ class PlacedJob:
     status_mask: tuple = (WORD_MASK,) * 4         # per status word
     clean: object = None    # result of the same job without an injected fault
     bounds: tuple = None    # (lowest, highest) GENERATED, then the same for SCORED
+    ring_base: int = RING_BASE
 
 
 def _prompt(spec, shape, seed, index):
@@ -213,7 +217,7 @@ def _place(case, memory, allocator, image_base):
         for name, value in spec.overrides.items():
             setattr(descriptor, name, value)
         placed.append(PlacedJob(
-            spec=spec, descriptor=descriptor, slot=index,
+            spec=spec, descriptor=descriptor, slot=case.skip_slots + index,
             buffers={"tokens": tokens, "logits": logits, "kv": kv, "rand": rand},
             sizes={"prompt": P, "tokens": token_bytes, "logits": logit_bytes,
                    "kv": kv_bytes, "rand": rand_bytes}))
@@ -278,7 +282,7 @@ def _apply(job, final):
         final.write(d.logits + 4 * d.V * row, np.asarray(values, dtype="<i4").tobytes())
     for index, token in result.tokens.items():
         final.write(d.tokens + 2 * index, int(token).to_bytes(2, "little"))
-    final.write(RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
+    final.write(job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
 
 
 def _write_results(out_dir, placed, clean, capacity):
@@ -332,7 +336,7 @@ def _expect_lines(job):
     size = job.sizes
     result = job.result
     vocabulary = job.descriptor.V
-    lines = [RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET]
+    lines = [job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET]
 
     # logit rows written, then the line after them
     written = 4 * vocabulary * len(result.logits)
@@ -354,6 +358,43 @@ def _expect_lines(job):
     else:
         lines += _line_span(base["kv"], base["kv"] + 2 * LINE)
     lines += _line_span(base["rand"], base["rand"] + align(max(size["rand"], 1), LINE) + LINE)
+    return lines
+
+
+def _kv_records(job, model, prompt):
+    """Lines of the K/V records an OK generation job leaves, when its window never slid.
+
+    Without a slide every position keeps its place from the first step on, so
+    whichever step wrote a record, it holds the K/V of the last window. The
+    padding after the maxima is masked. Returns (address, data, mask) lines.
+    """
+    d = job.descriptor
+    steps = job.result.steps
+    if not d.kv_en or d.mode == SCORING or job.result.status.code != OK or not steps:
+        return []
+    count = d.P + len(steps) - 1
+    if count > d.C:
+        return []
+    sequence = list(prompt) + [job.result.tokens[d.P + k] for k in range(len(steps) - 1)]
+    trace = Trace()
+    forward(model, sequence[:count], head_rows=[count - 1], trace=trace)
+    values = {(layer, name): rows for layer, name, rows in trace.entries}
+
+    shape = model.shape
+    size = _kv_record(shape)
+    lines = []
+    for layer in range(shape.L):
+        for position in range(count):
+            data = b"".join([
+                values[layer, "k_codes"][position].astype(np.int8).tobytes(),
+                values[layer, "v_codes"][position].astype(np.int8).tobytes(),
+                values[layer, "k_max"][position].astype("<u4").tobytes(),
+                values[layer, "v_max"][position].astype("<u4").tobytes()])
+            mask = b"\xff" * len(data) + bytes(size - len(data))
+            data += bytes(size - len(data))
+            base = d.kv + (layer * d.C + position) * size
+            for offset in range(0, size, LINE):
+                lines.append((base + offset, data[offset:offset + LINE], mask[offset:offset + LINE]))
     return lines
 
 
@@ -617,6 +658,20 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
         read(REG_RING_HEAD, 0, 0xFFFF)
         read(REG_STATUS, 0, 0x3)
 
+    # zero descriptors ahead of the jobs, each one BAD_DESCRIPTOR
+    skip = case.skip_slots
+    if skip:
+        write(REG_RING_TAIL, skip)
+        lines.append(f"WAIT_IRQ {cycles}")
+        lines.append(f"WAIT_IDLE {cycles}")
+        read(REG_RING_HEAD, skip, 0xFFFF)
+        read(REG_IRQ_STATUS, IRQ_ERROR, 0x3)
+        read(REG_ERR_CODE, ERR_VALID | BAD_DESCRIPTOR, 0x800001FF)
+        read(REG_ERR_DETAIL, 0, WORD_MASK)
+        read(REG_ERR_SLOT, 0, 0xFFFF)
+        write(REG_ERR_CODE, ERR_VALID)
+        write(REG_IRQ_STATUS, 0x3)
+
     # doorbells, each batch checked and cleared before the next
     count = len(placed)
     if case.abort_after is not None:
@@ -632,7 +687,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
                 write(REG_RING_TAIL, (index + 1) % ring_size)
                 lines.append("DELAY 200")
         else:
-            write(REG_RING_TAIL, (batch[-1] + 1) % ring_size)
+            write(REG_RING_TAIL, (skip + batch[-1] + 1) % ring_size)
         lines.append(f"WAIT_IRQ {cycles}")
         lines.append(f"WAIT_IDLE {cycles}")
 
@@ -642,7 +697,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
         write(REG_IRQ_STATUS, 0x3)
         read(REG_IRQ_STATUS, 0, 0x3)
 
-    read(REG_RING_HEAD, count % ring_size, 0xFFFF)
+    read(REG_RING_HEAD, (skip + count) % ring_size, 0xFFFF)
     read(REG_STATUS, 0, 0x3)
 
     failed = [job for job in placed if job.result.status.code != OK]
@@ -657,12 +712,14 @@ def build_case(case, out_dir):
     """Write memory.hex, expect.hex, apb.txt, meta.txt and an optional trace."""
     shape = case.shape
     count = len(case.jobs)
-    ring_size = case.ring_size or count + 1
+    ring_size = case.ring_size or case.skip_slots + count + 1
+    if case.skip_slots and (case.doorbell != "once" or case.abort_after is not None):
+        raise ValueError("zero descriptors ahead of the jobs need a single doorbell and no abort")
     if case.doorbell not in ("once", "each", "wrap"):
         raise ValueError(f"unknown doorbell {case.doorbell}")
     if case.doorbell == "wrap" and (ring_size != count or count < 2):
         raise ValueError("a wrap case uses a ring of exactly as many slots as jobs")
-    if case.doorbell != "wrap" and ring_size <= count:
+    if case.doorbell != "wrap" and ring_size <= case.skip_slots + count:
         raise ValueError("the ring needs a free slot beyond the jobs")
     if case.abort_after is not None and (count < 2 or case.doorbell != "once"):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
@@ -670,14 +727,16 @@ def build_case(case, out_dir):
         raise ValueError("an abort and a bus error do not go in one case")
 
     memory = Memory()
-    memory.add(RING_BASE, SLOT_BYTES * ring_size, 0)
-    allocator = Allocator(memory, DATA_BASE, case.skew)
+    if case.ring_base % SLOT_BYTES or case.data_base % PAGE:
+        raise ValueError("the ring base is 64-byte aligned and the data base 4 KiB aligned")
+    memory.add(case.ring_base, SLOT_BYTES * ring_size, 0)
+    allocator = Allocator(memory, case.data_base, case.skew)
     errors = []
 
     image = build_image(shape, case.image)
     if case.image_at_edge:
         # image ends on a page boundary, and the page above it answers DECERR
-        edge = align(DATA_BASE + len(image), PAGE)
+        edge = align(case.data_base + len(image), PAGE)
         image_base = edge - align(len(image), LINE)
         memory.add(image_base, align(len(image), LINE))
         allocator.cursor = edge + PAGE
@@ -690,7 +749,8 @@ def build_case(case, out_dir):
 
     placed = _place(case, memory, allocator, image_base)
     for job in placed:
-        slot = RING_BASE + SLOT_BYTES * job.slot
+        job.ring_base = case.ring_base
+        slot = case.ring_base + SLOT_BYTES * job.slot
         memory.write(slot, job.descriptor.pack(case.unused_bits))
         memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
         job.result = _run(job, memory, image, model, case.capacity, case.trace_steps)
@@ -707,6 +767,9 @@ def build_case(case, out_dir):
     final = memory.copy()
     for job in placed:
         _apply(job, final)
+    skipped = [case.ring_base + SLOT_BYTES * slot + STATUS_OFFSET for slot in range(case.skip_slots)]
+    for address in skipped:
+        final.write(address, Status(BAD_DESCRIPTOR).pack())
     clean = memory.copy()
     for job in placed:
         _apply(replace(job, result=job.clean), clean)
@@ -719,13 +782,13 @@ def build_case(case, out_dir):
         for address, length in job.loose:
             if length > 0:
                 care.write(address, bytes(length))
-        status = RING_BASE + SLOT_BYTES * job.slot + STATUS_OFFSET
+        status = case.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET
         care.write(status, b"".join(mask.to_bytes(4, "little") for mask in job.status_mask))
 
     os.makedirs(out_dir, exist_ok=True)
     memory.write_hex(os.path.join(out_dir, "memory.hex"))
 
-    checked = []
+    checked = list(skipped)
     for job in placed:
         checked += _expect_lines(job)
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
@@ -744,9 +807,23 @@ def build_case(case, out_dir):
 
     _write_results(out_dir, placed, clean, case.capacity)
 
-    cycles = sum(_estimate_cycles(shape, job.work) for job in placed)
+    records = []
+    for job in placed:
+        d = job.descriptor
+        if d.kv_en and d.mode != SCORING and not descriptor_faults(d, case.capacity):
+            prompt = np.frombuffer(memory.read(d.tokens, 2 * d.P), dtype="<u2").tolist()
+            records += _kv_records(job, model, prompt)
+    path = os.path.join(out_dir, "kv_expect.hex")
+    if records:
+        with open(path, "w") as handle:
+            for address, data, mask in records:
+                handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()}\n")
+    elif os.path.exists(path):
+        os.remove(path)
+
+    cycles = sum(_estimate_cycles(shape, job.work) for job in placed) + 400 * case.skip_slots
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
-        handle.write("\n".join(_apb_program(case, placed, RING_BASE, ring_size, cycles)) + "\n")
+        handle.write("\n".join(_apb_program(case, placed, case.ring_base, ring_size, cycles)) + "\n")
 
     meta = {
         "name": case.name,
