@@ -5,7 +5,10 @@
 // head and the results overwrite Q. The next group's Q loads during the
 // second pass, and its first pass runs while the divider drains.
 module sn_att #(
-    parameter int C_CAP = sn_pkg::C_MAX
+    parameter int C_CAP = sn_pkg::C_MAX,
+    // Fewer heads and lanes per head in the layout build only
+    parameter int BUILT_HEADS = sn_pkg::ATT_HEADS,
+    parameter int BUILT_LANES = sn_pkg::HEAD_DIM
 ) (
     input logic clk,
     input logic rst_n,
@@ -134,28 +137,28 @@ module sn_att #(
   // Score buffer
   logic [HEADS-1:0] score_valid;
   logic signed [HEADS-1:0][SCORE_W-1:0] score;
-  logic [HEADS-1:0][SCORE_W-1:0] score_read;
-  logic signed [HEADS-1:0][SCORE_W-1:0] score_max;
+  logic [BUILT_HEADS-1:0][SCORE_W-1:0] score_read;
+  logic signed [BUILT_HEADS-1:0][SCORE_W-1:0] score_max;
   logic [LINE_COUNT_W-1:0] scores_written;
   logic [LINE_COUNT_W-1:0] scores_read;
   logic score_fetch;
   logic score_fetched;
 
   sn_ram_sp #(
-      .WIDTH(HEADS * SCORE_W),
+      .WIDTH(BUILT_HEADS * SCORE_W),
       .DEPTH(C_CAP)
   ) u_scores (
       .clk(clk),
       .en(score_valid[0] || score_fetch),
       .we(score_valid[0]),
       .addr(score_valid[0] ? CAP_W'(scores_written) : CAP_W'(scores_read)),
-      .wdata(score),
+      .wdata(score[BUILT_HEADS-1:0]),
       .rdata(score_read)
   );
 
   always_ff @(posedge clk) begin
     if (score_valid[0]) begin
-      for (int head = 0; head < HEADS; head++) begin
+      for (int head = 0; head < BUILT_HEADS; head++) begin
         if ((scores_written == '0) || ($signed(score[head]) > $signed(score_max[head]))) begin
           score_max[head] <= score[head];
         end
@@ -168,7 +171,7 @@ module sn_att #(
   logic [WEIGHT_CW-1:0] weights_pending;
   logic [HEADS-1:0] weight_valid;
   logic [HEADS-1:0][TBL_W-1:0] weight;
-  logic [HEADS-1:0][TBL_W-1:0] weight_head;
+  logic [BUILT_HEADS-1:0][TBL_W-1:0] weight_head;
   logic [WEIGHT_CW-1:0] weight_count;
   logic [WEIGHT_CW-1:0] values_outstanding;
   logic weight_pop;
@@ -181,7 +184,7 @@ module sn_att #(
   assign weight_pop = kv_rd.rsp_valid && values_pass;
 
   sn_fifo #(
-      .WIDTH(HEADS * TBL_W),
+      .WIDTH(BUILT_HEADS * TBL_W),
       .DEPTH(WEIGHT_DEPTH)
   ) u_weights (
       .clk(clk),
@@ -189,7 +192,7 @@ module sn_att #(
       .flush(flush || (state == ST_IDLE)),
       .in_valid(weight_valid[0]),
       .in_ready(weight_room),
-      .in_data(weight),
+      .in_data(weight[BUILT_HEADS-1:0]),
       .out_valid(weight_ready),
       .out_ready(weight_pop),
       .out_data(weight_head),
@@ -218,8 +221,10 @@ module sn_att #(
 
   assign exp_write = tbl.valid && (tbl.id == TBL_EXP);
 
-  for (genvar head = 0; head < HEADS; head++) begin : g_head
-    sn_att_head u_head (
+  for (genvar head = 0; head < BUILT_HEADS; head++) begin : g_head
+    sn_att_head #(
+        .BUILT_LANES(BUILT_LANES)
+    ) u_head (
         .clk(clk),
         .rst_n(rst_n),
         .flush(flush),
@@ -250,6 +255,16 @@ module sn_att #(
         .out_valid(weight_valid[head]),
         .weight(weight[head])
     );
+  end
+
+  for (genvar head = BUILT_HEADS; head < HEADS; head++) begin : g_unbuilt
+    assign score_valid[head] = 1'b0;
+    assign score[head] = '0;
+    assign acc_valid[head] = 1'b0;
+    assign numer[head] = '0;
+    assign denom[head] = '0;
+    assign weight_valid[head] = 1'b0;
+    assign weight[head] = '0;
   end
 
   // Divider requests, one vector of four beats per live head

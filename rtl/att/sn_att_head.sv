@@ -2,7 +2,10 @@
 // with S(R(q m, 127)) and multiplied by Q (first pass) or by the head's EXP
 // weight (second pass). The first pass sums the 32 products and rounds the
 // sum into a score; the second accumulates numerators and the denominator.
-module sn_att_head (
+module sn_att_head #(
+    // Fewer lanes only in the layout build
+    parameter int BUILT_LANES = sn_pkg::HEAD_DIM
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -73,59 +76,74 @@ module sn_att_head (
   logic signed [PROD_W-1:0] product_q[LANES_PER_HEAD];
 
   for (genvar lane = 0; lane < LANES_PER_HEAD; lane++) begin : g_lane
-    logic signed [ACT_W-1:0] operand;
-    logic signed [SCALED_W-1:0] code_wide;
-    logic signed [SCALED_W-1:0] amax_wide;
-    logic signed [PROD_W-1:0] dequant_wide;
-    logic signed [PROD_W-1:0] operand_wide;
+    if (lane < BUILT_LANES) begin : g_built
+      logic signed [ACT_W-1:0] operand;
+      logic signed [SCALED_W-1:0] code_wide;
+      logic signed [SCALED_W-1:0] amax_wide;
+      logic signed [PROD_W-1:0] dequant_wide;
+      logic signed [PROD_W-1:0] operand_wide;
 
-    assign code_wide = SCALED_W'($signed(code_q[lane]));
-    assign amax_wide = SCALED_W'({1'b0, amax_q});
+      assign code_wide = SCALED_W'($signed(code_q[lane]));
+      assign amax_wide = SCALED_W'({1'b0, amax_q});
 
-    always_ff @(posedge clk) begin
-      scaled_q[lane] <= code_wide * amax_wide;
-    end
-
-    sn_rnd_div127 #(
-        .IN_W (SCALED_W),
-        .OUT_W(QUO_W)
-    ) u_div127 (
-        .clk(clk),
-        .en (1'b1),
-        .num(scaled_q[lane]),
-        .quo(quotient[lane])
-    );
-
-    always_ff @(posedge clk) begin
-      if (quotient[lane] > QUO_W'(signed'(ACT_MAX))) begin
-        dequant_q[lane] <= ACT_W'(ACT_MAX);
-      end else if (quotient[lane] < QUO_W'(signed'(ACT_MIN))) begin
-        dequant_q[lane] <= ACT_W'(ACT_MIN);
-      end else begin
-        dequant_q[lane] <= ACT_W'(quotient[lane]);
+      always_ff @(posedge clk) begin
+        scaled_q[lane] <= code_wide * amax_wide;
       end
-    end
 
-    // The weight is at most 65536, so it fits the signed query operand
-    assign operand = pass2_q[6] ? ACT_W'(weight_q[6]) : $signed(query[lane]);
+      sn_rnd_div127 #(
+          .IN_W (SCALED_W),
+          .OUT_W(QUO_W)
+      ) u_div127 (
+          .clk(clk),
+          .en (1'b1),
+          .num(scaled_q[lane]),
+          .quo(quotient[lane])
+      );
 
-    assign dequant_wide = PROD_W'(dequant_q[lane]);
-    assign operand_wide = PROD_W'(operand);
+      always_ff @(posedge clk) begin
+        if (quotient[lane] > QUO_W'(signed'(ACT_MAX))) begin
+          dequant_q[lane] <= ACT_W'(ACT_MAX);
+        end else if (quotient[lane] < QUO_W'(signed'(ACT_MIN))) begin
+          dequant_q[lane] <= ACT_W'(ACT_MIN);
+        end else begin
+          dequant_q[lane] <= ACT_W'(quotient[lane]);
+        end
+      end
 
-    always_ff @(posedge clk) begin
-      product_q[lane] <= dequant_wide * operand_wide;
+      // The weight is at most 65536, so it fits the signed query operand
+      assign operand = pass2_q[6] ? ACT_W'(weight_q[6]) : $signed(query[lane]);
+
+      assign dequant_wide = PROD_W'(dequant_q[lane]);
+      assign operand_wide = PROD_W'(operand);
+
+      always_ff @(posedge clk) begin
+        product_q[lane] <= dequant_wide * operand_wide;
+      end
+
+      // Second pass numerator
+      always_ff @(posedge clk) begin
+        if (clear) begin
+          numer[lane] <= '0;
+        end else if (valid_q[7] && pass2_q[7]) begin
+          numer[lane] <= numer[lane] + SMAX_NUM_W'(product_q[lane]);
+        end
+      end
+    end else begin : g_unbuilt
+      // Layout build only. The score sum takes a built lane's product in
+      // this place, so its adder tree keeps the product depth.
+      assign scaled_q[lane] = '0;
+      assign quotient[lane] = '0;
+      assign dequant_q[lane] = '0;
+      assign product_q[lane] = product_q[lane%BUILT_LANES];
+      assign numer[lane] = '0;
     end
   end
 
-  // Second pass: numerators and denominator
+  // Second pass denominator
   always_ff @(posedge clk) begin
     if (clear) begin
-      numer <= '0;
       denom <= '0;
     end else if (valid_q[7] && pass2_q[7]) begin
-      for (int lane = 0; lane < LANES_PER_HEAD; lane++) begin
-        numer[lane] <= numer[lane] + SMAX_NUM_W'(product_q[lane]);
-      end
       denom <= denom + SMAX_DEN_W'(weight_q[7]);
     end
   end
