@@ -289,6 +289,8 @@ module sn_att #(
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       send_busy <= 1'b0;
+      send_head <= '0;
+      send_beat <= '0;
     end else if (send_start) begin
       send_busy <= 1'b1;
       send_group <= group;
