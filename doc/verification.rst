@@ -1012,7 +1012,10 @@ and the check has not been run on them since.
 The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
 client's request (``valid`` and ``region``) to the ``ready`` of the same or
 another client, through the arbiters of the shared regions, and none of them
-is registered or listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
+is registered or listed yet. ``sn_tmx`` has not been through the check.
+``sn_att`` passes it at its layout size (below) with no port pair at all.
+Its outputs come from registers, except ``op.ready`` and ``vdiv.rsp_ready``,
+which also take ``rst_n``, and the check leaves ``rst_n`` out.
 
 The synth step of the check also gives the size of each unit in the cut
 build. These figures come from the flow's synthesis statistics of the units
@@ -1057,6 +1060,27 @@ that were run.
      - 497,061
      - 96,857
      - 8
+
+A unit past about 40,000 cells is laid out at a smaller size, set by
+parameters that only the layout build passes (``SN_LAYOUT_<unit>`` in
+``syn/pnr/config.mk``) and whose defaults give the product. ``sn_att`` has
+``BUILT_HEADS`` and ``BUILT_LANES``, the heads built and the lanes built in
+each head, and its layout build keeps two heads of two lanes at ``C_CAP`` 32.
+Heads and lanes that are not built drive zero and ignore their inputs. A built
+lane keeps every stage of its dequantize, multiply and accumulate path. The
+score sum of a head still adds 32 products through the same tree, because the
+place of a lane that is not built takes the product of a built one (lane 5
+takes lane 1 when two are built). The flow's synthesis at this size counted
+41,773 cells, 4,730 flops and 2 macros (the EXP tables). We did not run the
+flow on ``sn_att`` at the cut size. In a plain yosys mapping onto the same
+ASAP7 cells, a third lane in each of the two heads added 11,400 cells, about
+5,700 per lane, so the 128 lanes of the cut build come to roughly 730,000
+cells.
+
+``make pnr-xcheck XCHECK_UNIT=att`` at this size first found ``vdiv.req_last``
+unknown after reset in all 32 checked cycles. The beat count behind it was
+loaded only when a request started, so the beat count and head index of the
+divider requests are now reset with ``send_busy``, and the check passes.
 
 ``make synth`` counted 3.06 million cells in the cut build and 2.69 million in
 the full one, although the cut build is smaller. The RAM wrapper maps an array
