@@ -284,6 +284,21 @@ back in request order and cannot be refused. A region that several clients
 share is arbitrated in ``sn_spm``, although the job loop never drives two of
 them at once.
 
+Every client ``ready`` of ``sn_spm`` comes from one flop, so no client's
+request reaches another client's ``ready`` in the same cycle. Each region
+grants one read and one write per cycle in the fixed order of the ports. A
+request that is taken but loses its region (to a client of higher priority,
+to the fill, or because the region's write buffers are full) waits in a hold
+register of its own port. While any request is held, every client ``ready``
+is low, and the held requests are granted in port order before anything new
+is taken. Regions therefore see requests in the order of their handshakes,
+and a read still sees every write taken in an earlier cycle. A stream that
+has its region to itself keeps one beat per cycle with the same three-cycle
+read latency as before. A held read answers three cycles after its grant
+instead, which is later than three cycles after its handshake. The K/V sink
+pulse still comes two cycles after the last beat is taken, because no later
+read can pass that beat while it is held.
+
 The F store lies over the K and V code arrays, six 20-bit values to each
 128-bit word, which is why ``ffn_block_rows`` in ``sn_pkg`` derives the FFN
 block from the bank as built: 64 rows at full size and 9 in the cut build. The

@@ -143,7 +143,8 @@ module sn_att #(
 
   sn_ram_sp #(
       .WIDTH(HEADS * SCORE_W),
-      .DEPTH(C_CAP)
+      .DEPTH(C_CAP),
+      .FULL_DEPTH(C_MAX)
   ) u_scores (
       .clk(clk),
       .en(score_valid[0] || score_fetch),

@@ -181,7 +181,8 @@ module sn_nrm
 
   sn_ram_sp #(
       .WIDTH(WT_PAIR_W),
-      .DEPTH(WT_DEPTH)
+      .DEPTH(WT_DEPTH),
+      .FULL_DEPTH(D_MAX / LANES)
   ) u_weights (
       .clk(clk),
       .en(wt_write || wt_read),

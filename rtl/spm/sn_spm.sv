@@ -1,13 +1,17 @@
 // Scratchpad: the X prefix, H and A buffers, the code buffer and the K/V bank
 // with the F store laid over it, and the K/V spill and fill. Each region takes
-// at most one read and one write per cycle, granted to its clients in fixed
-// priority order. Every read answers exactly three cycles after it is taken,
-// and a write taken in an earlier cycle is always seen, because reads forward
-// from the banks' write buffers.
+// at most one read and one write per cycle, granted in fixed priority order.
+// Client readies are registered: a request that loses its region is held and
+// granted first, and no client is taken until every held request is granted,
+// so regions see requests in the order they were taken. A read answers three
+// cycles after its grant and sees every write taken in an earlier cycle,
+// because reads forward from the banks' write buffers.
 module sn_spm #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
-    parameter int F_CAP = sn_pkg::F_MAX
+    parameter int F_CAP = sn_pkg::F_MAX,
+    // Codes of a K/V line that are built, fewer only in the layout build
+    parameter int KV_LANES = sn_pkg::ATT_LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -104,7 +108,7 @@ module sn_spm #(
   logic [POS_W-1:0] fill_pos;
   logic [VWORD_W-1:0] fill_index;
   logic [BEAT_W-1:0] fill_data;
-  logic [READERS-1:0] rd_ready;
+  logic spill_rd_ready;
   logic flush;
 
   assign flush = job.flush;
@@ -124,7 +128,7 @@ module sn_spm #(
       .op(op.op),
       .op_done(op.done),
       .rd_valid(spill_rd_valid),
-      .rd_ready(rd_ready[RD_SPILL]),
+      .rd_ready(spill_rd_ready),
       .rd_is_v(spill_rd_is_v),
       .rd_pos(spill_rd_pos),
       .rd_index(spill_rd_index),
@@ -160,49 +164,159 @@ module sn_spm #(
   assign op.fault_code = CODE_NONE;
   assign op.fault_data = '0;
 
-  // Read requests
+  // Client read requests
+  logic [READERS-1:0] in_rd_valid;
+  array_e [READERS-1:0] in_rd_target;
+  logic [READERS-1:0][POS_W-1:0] in_rd_row;
+  logic [READERS-1:0][VWORD_W-1:0] in_rd_index;
+  logic [READERS-1:0] in_rd_is_v;
+
+  assign in_rd_valid[RD_NRM] = vec_rd_nrm.req_valid;
+  assign in_rd_target[RD_NRM] = vec_array(vec_rd_nrm.req_region);
+  assign in_rd_row[RD_NRM] = vec_rd_nrm.req_row;
+  assign in_rd_index[RD_NRM] = vec_rd_nrm.req_word;
+  assign in_rd_is_v[RD_NRM] = 1'b0;
+
+  assign in_rd_valid[RD_ATT] = vec_rd_att.req_valid;
+  assign in_rd_target[RD_ATT] = vec_array(vec_rd_att.req_region);
+  assign in_rd_row[RD_ATT] = vec_rd_att.req_row;
+  assign in_rd_index[RD_ATT] = vec_rd_att.req_word;
+  assign in_rd_is_v[RD_ATT] = 1'b0;
+
+  assign in_rd_valid[RD_FFN] = vec_rd_ffn.req_valid;
+  assign in_rd_target[RD_FFN] = vec_array(vec_rd_ffn.req_region);
+  assign in_rd_row[RD_FFN] = vec_rd_ffn.req_row;
+  assign in_rd_index[RD_FFN] = vec_rd_ffn.req_word;
+  assign in_rd_is_v[RD_FFN] = 1'b0;
+
+  assign in_rd_valid[RD_TMX] = code_rd_tmx.req_valid;
+  assign in_rd_target[RD_TMX] = code_array(code_rd_tmx.req_region);
+  assign in_rd_row[RD_TMX] = POS_W'(code_rd_tmx.req_slot);
+  assign in_rd_index[RD_TMX] = VWORD_W'(code_rd_tmx.req_slice);
+  assign in_rd_is_v[RD_TMX] = 1'b0;
+
+  assign in_rd_valid[RD_HEAD] = code_rd_head.req_valid;
+  assign in_rd_target[RD_HEAD] = code_array(code_rd_head.req_region);
+  assign in_rd_row[RD_HEAD] = POS_W'(code_rd_head.req_slot);
+  assign in_rd_index[RD_HEAD] = VWORD_W'(code_rd_head.req_slice);
+  assign in_rd_is_v[RD_HEAD] = 1'b0;
+
+  assign in_rd_valid[RD_KV] = kv_rd.req_valid;
+  assign in_rd_target[RD_KV] = ARRAY_KV;
+  assign in_rd_row[RD_KV] = kv_rd.req_pos;
+  assign in_rd_index[RD_KV] = VWORD_W'(kv_rd.req_group);
+  assign in_rd_is_v[RD_KV] = kv_rd.req_is_v;
+
+  assign in_rd_valid[RD_SPILL] = spill_rd_valid;
+  assign in_rd_target[RD_SPILL] = ARRAY_KV;
+  assign in_rd_row[RD_SPILL] = spill_rd_pos;
+  assign in_rd_index[RD_SPILL] = spill_rd_index;
+  assign in_rd_is_v[RD_SPILL] = spill_rd_is_v;
+
+  // Client write requests
+  logic [WRITERS-1:0] in_wr_valid;
+  array_e [WRITERS-1:0] in_wr_target;
+  logic [WRITERS-1:0][POS_W-1:0] in_wr_row;
+  logic [WRITERS-1:0][VWORD_W-1:0] in_wr_index;
+  logic [WRITERS-1:0][VEC_BITS-1:0] in_wr_data;
+  logic [WRITERS-1:0] in_wr_is_v;
+  logic [WRITERS-1:0] in_wr_amax_valid;
+  logic [WRITERS-1:0][AMAX_W-1:0] in_wr_amax;
+
+  assign in_wr_valid[WR_NRM] = vec_wr_nrm.valid;
+  assign in_wr_target[WR_NRM] = vec_array(vec_wr_nrm.region);
+  assign in_wr_row[WR_NRM] = vec_wr_nrm.row;
+  assign in_wr_index[WR_NRM] = vec_wr_nrm.word;
+  assign in_wr_data[WR_NRM] = vec_wr_nrm.data;
+  assign in_wr_is_v[WR_NRM] = 1'b0;
+  assign in_wr_amax_valid[WR_NRM] = 1'b0;
+  assign in_wr_amax[WR_NRM] = '0;
+
+  assign in_wr_valid[WR_ATT] = vec_wr_att.valid;
+  assign in_wr_target[WR_ATT] = vec_array(vec_wr_att.region);
+  assign in_wr_row[WR_ATT] = vec_wr_att.row;
+  assign in_wr_index[WR_ATT] = vec_wr_att.word;
+  assign in_wr_data[WR_ATT] = vec_wr_att.data;
+  assign in_wr_is_v[WR_ATT] = 1'b0;
+  assign in_wr_amax_valid[WR_ATT] = 1'b0;
+  assign in_wr_amax[WR_ATT] = '0;
+
+  assign in_wr_valid[WR_FFN] = vec_wr_ffn.valid;
+  assign in_wr_target[WR_FFN] = vec_array(vec_wr_ffn.region);
+  assign in_wr_row[WR_FFN] = vec_wr_ffn.row;
+  assign in_wr_index[WR_FFN] = vec_wr_ffn.word;
+  assign in_wr_data[WR_FFN] = vec_wr_ffn.data;
+  assign in_wr_is_v[WR_FFN] = 1'b0;
+  assign in_wr_amax_valid[WR_FFN] = 1'b0;
+  assign in_wr_amax[WR_FFN] = '0;
+
+  assign in_wr_valid[WR_HEAD] = vec_wr_head.valid;
+  assign in_wr_target[WR_HEAD] = vec_array(vec_wr_head.region);
+  assign in_wr_row[WR_HEAD] = vec_wr_head.row;
+  assign in_wr_index[WR_HEAD] = vec_wr_head.word;
+  assign in_wr_data[WR_HEAD] = vec_wr_head.data;
+  assign in_wr_is_v[WR_HEAD] = 1'b0;
+  assign in_wr_amax_valid[WR_HEAD] = 1'b0;
+  assign in_wr_amax[WR_HEAD] = '0;
+
+  assign in_wr_valid[WR_CODE] = code_wr_nrm.valid;
+  assign in_wr_target[WR_CODE] = code_array(code_wr_nrm.region);
+  assign in_wr_row[WR_CODE] = POS_W'(code_wr_nrm.slot);
+  assign in_wr_index[WR_CODE] = code_wr_nrm.word;
+  assign in_wr_data[WR_CODE] = VEC_BITS'(code_wr_nrm.code);
+  assign in_wr_is_v[WR_CODE] = 1'b0;
+  assign in_wr_amax_valid[WR_CODE] = code_wr_nrm.amax_valid;
+  assign in_wr_amax[WR_CODE] = code_wr_nrm.amax;
+
+  // A K/V beat is addressed by its 8-code word within the position, and
+  // the head maximum is written with word 0.
+  assign in_wr_valid[WR_KV] = kv_wr.valid;
+  assign in_wr_target[WR_KV] = ARRAY_KV;
+  assign in_wr_row[WR_KV] = kv_wr.pos;
+  assign in_wr_index[WR_KV] = VWORD_W'({kv_wr.head, kv_wr.word});
+  assign in_wr_data[WR_KV] = VEC_BITS'(kv_wr.code);
+  assign in_wr_is_v[WR_KV] = kv_wr.is_v;
+  assign in_wr_amax_valid[WR_KV] = (kv_wr.word == 2'd0);
+  assign in_wr_amax[WR_KV] = kv_wr.amax;
+
+  assign in_wr_valid[WR_FILL] = fill_valid;
+  assign in_wr_target[WR_FILL] = ARRAY_KV;
+  assign in_wr_row[WR_FILL] = fill_pos;
+  assign in_wr_index[WR_FILL] = fill_index;
+  assign in_wr_data[WR_FILL] = VEC_BITS'(fill_data);
+  assign in_wr_is_v[WR_FILL] = fill_is_v;
+  assign in_wr_amax_valid[WR_FILL] = 1'b0;
+  assign in_wr_amax[WR_FILL] = '0;
+
+  // Hold stage. A client request that fires and loses its region waits in
+  // its own hold register, which is served ahead of new requests. The client
+  // readies stay low until no request is held, which keeps the order of
+  // grants equal to the order of handshakes.
+  localparam int CLIENT_READERS = RD_SPILL;
+  localparam int CLIENT_WRITERS = WR_FILL;
+
+  logic accept;
+  logic [READERS-1:0] rd_held;
+  array_e [READERS-1:0] rd_held_target;
+  logic [READERS-1:0][POS_W-1:0] rd_held_row;
+  logic [READERS-1:0][VWORD_W-1:0] rd_held_index;
+  logic [READERS-1:0] rd_held_is_v;
+  logic [WRITERS-1:0] wr_held;
+  array_e [WRITERS-1:0] wr_held_target;
+  logic [WRITERS-1:0][POS_W-1:0] wr_held_row;
+  logic [WRITERS-1:0][VWORD_W-1:0] wr_held_index;
+  logic [WRITERS-1:0][VEC_BITS-1:0] wr_held_data;
+  logic [WRITERS-1:0] wr_held_is_v;
+  logic [WRITERS-1:0] wr_held_amax_valid;
+  logic [WRITERS-1:0][AMAX_W-1:0] wr_held_amax;
+
+  // Requests offered to the arbiters
   logic [READERS-1:0] rd_valid;
   logic [READERS-1:0] rd_fire;
   array_e [READERS-1:0] rd_target;
   logic [READERS-1:0][POS_W-1:0] rd_row;
   logic [READERS-1:0][VWORD_W-1:0] rd_index;
-
-  assign rd_valid[RD_NRM] = vec_rd_nrm.req_valid;
-  assign rd_target[RD_NRM] = vec_array(vec_rd_nrm.req_region);
-  assign rd_row[RD_NRM] = vec_rd_nrm.req_row;
-  assign rd_index[RD_NRM] = vec_rd_nrm.req_word;
-
-  assign rd_valid[RD_ATT] = vec_rd_att.req_valid;
-  assign rd_target[RD_ATT] = vec_array(vec_rd_att.req_region);
-  assign rd_row[RD_ATT] = vec_rd_att.req_row;
-  assign rd_index[RD_ATT] = vec_rd_att.req_word;
-
-  assign rd_valid[RD_FFN] = vec_rd_ffn.req_valid;
-  assign rd_target[RD_FFN] = vec_array(vec_rd_ffn.req_region);
-  assign rd_row[RD_FFN] = vec_rd_ffn.req_row;
-  assign rd_index[RD_FFN] = vec_rd_ffn.req_word;
-
-  assign rd_valid[RD_TMX] = code_rd_tmx.req_valid;
-  assign rd_target[RD_TMX] = code_array(code_rd_tmx.req_region);
-  assign rd_row[RD_TMX] = POS_W'(code_rd_tmx.req_slot);
-  assign rd_index[RD_TMX] = VWORD_W'(code_rd_tmx.req_slice);
-
-  assign rd_valid[RD_HEAD] = code_rd_head.req_valid;
-  assign rd_target[RD_HEAD] = code_array(code_rd_head.req_region);
-  assign rd_row[RD_HEAD] = POS_W'(code_rd_head.req_slot);
-  assign rd_index[RD_HEAD] = VWORD_W'(code_rd_head.req_slice);
-
-  assign rd_valid[RD_KV] = kv_rd.req_valid;
-  assign rd_target[RD_KV] = ARRAY_KV;
-  assign rd_row[RD_KV] = kv_rd.req_pos;
-  assign rd_index[RD_KV] = VWORD_W'(kv_rd.req_group);
-
-  assign rd_valid[RD_SPILL] = spill_rd_valid;
-  assign rd_target[RD_SPILL] = ARRAY_KV;
-  assign rd_row[RD_SPILL] = spill_rd_pos;
-  assign rd_index[RD_SPILL] = spill_rd_index;
-
-  // Write requests
+  logic [READERS-1:0] rd_is_v;
   logic [WRITERS-1:0] wr_valid;
   logic [WRITERS-1:0] wr_ready;
   logic [WRITERS-1:0] wr_fire;
@@ -210,53 +324,95 @@ module sn_spm #(
   logic [WRITERS-1:0][POS_W-1:0] wr_row;
   logic [WRITERS-1:0][VWORD_W-1:0] wr_index;
   logic [WRITERS-1:0][VEC_BITS-1:0] wr_data;
+  logic [WRITERS-1:0] wr_is_v;
+  logic [WRITERS-1:0] wr_amax_valid;
+  logic [WRITERS-1:0][AMAX_W-1:0] wr_amax;
 
-  assign wr_valid[WR_NRM] = vec_wr_nrm.valid;
-  assign wr_target[WR_NRM] = vec_array(vec_wr_nrm.region);
-  assign wr_row[WR_NRM] = vec_wr_nrm.row;
-  assign wr_index[WR_NRM] = vec_wr_nrm.word;
-  assign wr_data[WR_NRM] = vec_wr_nrm.data;
+  always_comb begin
+    for (int port = 0; port < READERS; port++) begin
+      if (rd_held[port]) begin
+        rd_valid[port]  = 1'b1;
+        rd_target[port] = rd_held_target[port];
+        rd_row[port]    = rd_held_row[port];
+        rd_index[port]  = rd_held_index[port];
+        rd_is_v[port]   = rd_held_is_v[port];
+      end else begin
+        rd_valid[port]  = in_rd_valid[port] && accept;
+        rd_target[port] = in_rd_target[port];
+        rd_row[port]    = in_rd_row[port];
+        rd_index[port]  = in_rd_index[port];
+        rd_is_v[port]   = in_rd_is_v[port];
+      end
+    end
+    for (int port = 0; port < WRITERS; port++) begin
+      if (wr_held[port]) begin
+        wr_valid[port]      = 1'b1;
+        wr_target[port]     = wr_held_target[port];
+        wr_row[port]        = wr_held_row[port];
+        wr_index[port]      = wr_held_index[port];
+        wr_data[port]       = wr_held_data[port];
+        wr_is_v[port]       = wr_held_is_v[port];
+        wr_amax_valid[port] = wr_held_amax_valid[port];
+        wr_amax[port]       = wr_held_amax[port];
+      end else begin
+        wr_valid[port]      = in_wr_valid[port] && (accept || (port == WR_FILL));
+        wr_target[port]     = in_wr_target[port];
+        wr_row[port]        = in_wr_row[port];
+        wr_index[port]      = in_wr_index[port];
+        wr_data[port]       = in_wr_data[port];
+        wr_is_v[port]       = in_wr_is_v[port];
+        wr_amax_valid[port] = in_wr_amax_valid[port];
+        wr_amax[port]       = in_wr_amax[port];
+      end
+    end
+  end
 
-  assign wr_valid[WR_ATT] = vec_wr_att.valid;
-  assign wr_target[WR_ATT] = vec_array(vec_wr_att.region);
-  assign wr_row[WR_ATT] = vec_wr_att.row;
-  assign wr_index[WR_ATT] = vec_wr_att.word;
-  assign wr_data[WR_ATT] = vec_wr_att.data;
+  // The spill and the fill never wait here. The spill is offered only while
+  // the clients are, and the fill goes first on its array.
+  logic [READERS-1:0] rd_hold;
+  logic [WRITERS-1:0] wr_hold;
 
-  assign wr_valid[WR_FFN] = vec_wr_ffn.valid;
-  assign wr_target[WR_FFN] = vec_array(vec_wr_ffn.region);
-  assign wr_row[WR_FFN] = vec_wr_ffn.row;
-  assign wr_index[WR_FFN] = vec_wr_ffn.word;
-  assign wr_data[WR_FFN] = vec_wr_ffn.data;
+  assign rd_hold = rd_valid & ~rd_fire & READERS'((1 << CLIENT_READERS) - 1);
+  assign wr_hold = wr_valid & ~wr_fire & WRITERS'((1 << CLIENT_WRITERS) - 1);
 
-  assign wr_valid[WR_HEAD] = vec_wr_head.valid;
-  assign wr_target[WR_HEAD] = vec_array(vec_wr_head.region);
-  assign wr_row[WR_HEAD] = vec_wr_head.row;
-  assign wr_index[WR_HEAD] = vec_wr_head.word;
-  assign wr_data[WR_HEAD] = vec_wr_head.data;
+  // A flush drops held requests, as the clients drop theirs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept  <= 1'b0;
+      rd_held <= '0;
+      wr_held <= '0;
+    end else if (flush) begin
+      accept  <= 1'b1;
+      rd_held <= '0;
+      wr_held <= '0;
+    end else begin
+      accept  <= (rd_hold == '0) && (wr_hold == '0);
+      rd_held <= rd_hold;
+      wr_held <= wr_hold;
+    end
+  end
 
-  assign wr_valid[WR_CODE] = code_wr_nrm.valid;
-  assign wr_target[WR_CODE] = code_array(code_wr_nrm.region);
-  assign wr_row[WR_CODE] = POS_W'(code_wr_nrm.slot);
-  assign wr_index[WR_CODE] = code_wr_nrm.word;
-  assign wr_data[WR_CODE] = VEC_BITS'(code_wr_nrm.code);
-
-  logic kv_amax_valid;
-
-  // A K/V beat is addressed by its 8-code word within the position, and
-  // the head maximum is written with word 0.
-  assign wr_valid[WR_KV] = kv_wr.valid;
-  assign wr_target[WR_KV] = ARRAY_KV;
-  assign wr_row[WR_KV] = kv_wr.pos;
-  assign wr_index[WR_KV] = VWORD_W'({kv_wr.head, kv_wr.word});
-  assign wr_data[WR_KV] = VEC_BITS'(kv_wr.code);
-  assign kv_amax_valid = (kv_wr.word == 2'd0);
-
-  assign wr_valid[WR_FILL] = fill_valid;
-  assign wr_target[WR_FILL] = ARRAY_KV;
-  assign wr_row[WR_FILL] = fill_pos;
-  assign wr_index[WR_FILL] = fill_index;
-  assign wr_data[WR_FILL] = VEC_BITS'(fill_data);
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < READERS; port++) begin
+      if (!rd_held[port]) begin
+        rd_held_target[port] <= in_rd_target[port];
+        rd_held_row[port]    <= in_rd_row[port];
+        rd_held_index[port]  <= in_rd_index[port];
+        rd_held_is_v[port]   <= in_rd_is_v[port];
+      end
+    end
+    for (int port = 0; port < WRITERS; port++) begin
+      if (!wr_held[port]) begin
+        wr_held_target[port]     <= in_wr_target[port];
+        wr_held_row[port]        <= in_wr_row[port];
+        wr_held_index[port]      <= in_wr_index[port];
+        wr_held_data[port]       <= in_wr_data[port];
+        wr_held_is_v[port]       <= in_wr_is_v[port];
+        wr_held_amax_valid[port] <= in_wr_amax_valid[port];
+        wr_held_amax[port]       <= in_wr_amax[port];
+      end
+    end
+  end
 
   // Arbitration, one read and one write per region and cycle
   logic [ARRAYS-1:0] array_room;
@@ -266,6 +422,7 @@ module sn_spm #(
   logic [ARRAYS-1:0] array_wr_req;
   logic [ARRAYS-1:0][READERS-1:0] array_rd_sel;
   logic [ARRAYS-1:0][WRITERS-1:0] array_wr_sel;
+  logic [READERS-1:0] rd_ready;
 
   always_comb begin
     rd_taken = '0;
@@ -308,19 +465,20 @@ module sn_spm #(
     end
   end
 
-  assign vec_rd_nrm.req_ready = rd_ready[RD_NRM];
-  assign vec_rd_att.req_ready = rd_ready[RD_ATT];
-  assign vec_rd_ffn.req_ready = rd_ready[RD_FFN];
-  assign code_rd_tmx.req_ready = rd_ready[RD_TMX];
-  assign code_rd_head.req_ready = rd_ready[RD_HEAD];
-  assign kv_rd.req_ready = rd_ready[RD_KV];
+  assign vec_rd_nrm.req_ready = accept;
+  assign vec_rd_att.req_ready = accept;
+  assign vec_rd_ffn.req_ready = accept;
+  assign code_rd_tmx.req_ready = accept;
+  assign code_rd_head.req_ready = accept;
+  assign kv_rd.req_ready = accept;
+  assign spill_rd_ready = accept && rd_ready[RD_SPILL];
 
-  assign vec_wr_nrm.ready = wr_ready[WR_NRM];
-  assign vec_wr_att.ready = wr_ready[WR_ATT];
-  assign vec_wr_ffn.ready = wr_ready[WR_FFN];
-  assign vec_wr_head.ready = wr_ready[WR_HEAD];
-  assign code_wr_nrm.ready = wr_ready[WR_CODE];
-  assign kv_wr.ready = wr_ready[WR_KV];
+  assign vec_wr_nrm.ready = accept;
+  assign vec_wr_att.ready = accept;
+  assign vec_wr_ffn.ready = accept;
+  assign vec_wr_head.ready = accept;
+  assign code_wr_nrm.ready = accept;
+  assign kv_wr.ready = accept;
 
   // Granted request of each region
   logic [ARRAYS-1:0][POS_W-1:0] array_rd_row;
@@ -328,28 +486,40 @@ module sn_spm #(
   logic [ARRAYS-1:0][POS_W-1:0] array_wr_row;
   logic [ARRAYS-1:0][VWORD_W-1:0] array_wr_index;
   logic [ARRAYS-1:0][VEC_BITS-1:0] array_wr_data;
+  logic [ARRAYS-1:0] array_rd_is_v;
+  logic [ARRAYS-1:0] array_wr_is_v;
+  logic [ARRAYS-1:0] array_wr_amax_valid;
+  logic [ARRAYS-1:0][AMAX_W-1:0] array_wr_amax;
 
   always_comb begin
     for (int array = 0; array < ARRAYS; array++) begin
       array_rd_req[array]   = |array_rd_sel[array];
       array_rd_row[array]   = '0;
       array_rd_index[array] = '0;
+      array_rd_is_v[array]  = 1'b0;
       for (int port = 0; port < READERS; port++) begin
         if (array_rd_sel[array][port]) begin
           array_rd_row[array]   = rd_row[port];
           array_rd_index[array] = rd_index[port];
+          array_rd_is_v[array]  = rd_is_v[port];
         end
       end
 
-      array_wr_req[array]   = |array_wr_sel[array];
-      array_wr_row[array]   = '0;
+      array_wr_req[array] = |array_wr_sel[array];
+      array_wr_row[array] = '0;
       array_wr_index[array] = '0;
-      array_wr_data[array]  = '0;
+      array_wr_data[array] = '0;
+      array_wr_is_v[array] = 1'b0;
+      array_wr_amax_valid[array] = 1'b0;
+      array_wr_amax[array] = '0;
       for (int port = 0; port < WRITERS; port++) begin
         if (array_wr_sel[array][port]) begin
-          array_wr_row[array]   = wr_row[port];
+          array_wr_row[array] = wr_row[port];
           array_wr_index[array] = wr_index[port];
-          array_wr_data[array]  = wr_data[port];
+          array_wr_data[array] = wr_data[port];
+          array_wr_is_v[array] = wr_is_v[port];
+          array_wr_amax_valid[array] = wr_amax_valid[port];
+          array_wr_amax[array] = wr_amax[port];
         end
       end
     end
@@ -361,8 +531,10 @@ module sn_spm #(
   logic [VEC_BITS-1:0] a_data;
 
   sn_spm_vec #(
-      .ROWS (C_CAP),
-      .WORDS(D_WORDS)
+      .ROWS(C_CAP),
+      .WORDS(D_WORDS),
+      .FULL_ROWS(C_MAX),
+      .FULL_WORDS(D_MAX / LANES)
   ) u_x (
       .clk(clk),
       .rst_n(rst_n),
@@ -378,8 +550,9 @@ module sn_spm #(
   );
 
   sn_spm_vec #(
-      .ROWS (H_ROWS),
-      .WORDS(D_WORDS)
+      .ROWS(H_ROWS),
+      .WORDS(D_WORDS),
+      .FULL_WORDS(D_MAX / LANES)
   ) u_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -395,8 +568,9 @@ module sn_spm #(
   );
 
   sn_spm_vec #(
-      .ROWS (ATT_BLOCK_MAX),
-      .WORDS(D_WORDS)
+      .ROWS(ATT_BLOCK_MAX),
+      .WORDS(D_WORDS),
+      .FULL_WORDS(D_MAX / LANES)
   ) u_a (
       .clk(clk),
       .rst_n(rst_n),
@@ -429,8 +603,8 @@ module sn_spm #(
       .wr_slot(SLOT_W'(array_wr_row[ARRAY_CODE])),
       .wr_word(array_wr_index[ARRAY_CODE]),
       .wr_code(CODE_BITS'(array_wr_data[ARRAY_CODE])),
-      .wr_amax_valid(code_wr_nrm.amax_valid),
-      .wr_amax(code_wr_nrm.amax),
+      .wr_amax_valid(array_wr_amax_valid[ARRAY_CODE]),
+      .wr_amax(array_wr_amax[ARRAY_CODE]),
       .room(array_room[ARRAY_CODE])
   );
 
@@ -447,10 +621,11 @@ module sn_spm #(
   assign spill_read = array_rd_sel[ARRAY_KV][RD_SPILL];
 
   sn_spm_kv #(
-      .C_CAP (C_CAP),
-      .H_CAP (H_CAP),
-      .F_CAP (F_CAP),
-      .F_ROWS(F_ROWS)
+      .C_CAP(C_CAP),
+      .H_CAP(H_CAP),
+      .F_CAP(F_CAP),
+      .F_ROWS(F_ROWS),
+      .LINE_LANES(KV_LANES)
   ) u_kv (
       .clk(clk),
       .rst_n(rst_n),
@@ -458,7 +633,7 @@ module sn_spm #(
       .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
       .rd_beat(spill_read),
       .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
-      .rd_is_v(spill_read ? spill_rd_is_v : kv_rd.req_is_v),
+      .rd_is_v(array_rd_is_v[ARRAY_KV]),
       .rd_row(array_rd_row[ARRAY_KV]),
       .rd_index(array_rd_index[ARRAY_KV]),
       .rd_data(kv_data),
@@ -468,12 +643,12 @@ module sn_spm #(
       .wr_beat(fill_write && !fill_max),
       .wr_max(fill_write && fill_max),
       .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
-      .wr_is_v(fill_write ? fill_is_v : kv_wr.is_v),
+      .wr_is_v(array_wr_is_v[ARRAY_KV]),
       .wr_row(array_wr_row[ARRAY_KV]),
       .wr_index(array_wr_index[ARRAY_KV]),
       .wr_data(array_wr_data[ARRAY_KV]),
-      .wr_amax_valid(kv_write ? kv_amax_valid : code_wr_nrm.amax_valid),
-      .wr_amax(kv_write ? kv_wr.amax : code_wr_nrm.amax),
+      .wr_amax_valid(array_wr_amax_valid[ARRAY_KV]),
+      .wr_amax(array_wr_amax[ARRAY_KV]),
       .room(array_room[ARRAY_KV])
   );
 
@@ -581,8 +756,9 @@ module sn_spm #(
   assign kv_rd.rsp_code = rsp_kv_code;
   assign kv_rd.rsp_amax = rsp_kv_amax;
 
-  // K/V sink: the last beat is in its bank buffer one cycle after it is
-  // taken, and the pulse follows one cycle later.
+  // K/V sink: the pulse follows the take of the last beat by two cycles.
+  // A held beat may still be waiting then, but no later request can pass it,
+  // so a read issued on the pulse still sees it.
   logic last_taken;
   logic last_written;
 
@@ -591,7 +767,7 @@ module sn_spm #(
       last_taken   <= 1'b0;
       last_written <= 1'b0;
     end else begin
-      last_taken   <= wr_fire[WR_KV] && kv_wr.last;
+      last_taken   <= kv_wr.valid && accept && kv_wr.last;
       last_written <= last_taken;
     end
   end

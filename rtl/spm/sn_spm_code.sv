@@ -82,7 +82,8 @@ module sn_spm_code #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     sn_spm_bank #(
         .WIDTH(WORD_BITS),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(BANK_DEPTH),
+        .FULL_DEPTH(SLOTS * H_MAX)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),

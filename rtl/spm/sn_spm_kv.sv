@@ -11,6 +11,8 @@ module sn_spm_kv #(
     parameter int H_CAP = sn_pkg::H_MAX,
     parameter int F_CAP = sn_pkg::F_MAX,
     parameter int F_ROWS = 64,
+    // Codes of a K/V line that are built, fewer only in the layout build
+    parameter int LINE_LANES = sn_pkg::ATT_LANES,
     localparam int LINE_BITS = sn_pkg::ATT_LANES * sn_pkg::CODE_W,
     localparam int VEC_BITS = sn_pkg::LANES * sn_pkg::ACT_W,
     localparam int CODE_BITS = sn_pkg::LANES * sn_pkg::CODE_W,
@@ -49,12 +51,15 @@ module sn_spm_kv #(
 
   localparam int D_CAP = HEAD_DIM * H_CAP;
   localparam int BANK_W = 32;
-  localparam int BANKS = LINE_BITS / BANK_W;
+  localparam int LINE_WORDS = LINE_BITS / BANK_W;
+  localparam int BANKS = LINE_LANES * CODE_W / BANK_W;
+  localparam int MAX_BANKS = LINE_LANES / HEAD_DIM;
   localparam int LO_W = $clog2(BANKS);
   localparam int CODES_PER_WORD = BANK_W / CODE_W;
   localparam int POS_WORDS = D_CAP / CODES_PER_WORD;
   localparam int TOTAL_WORDS = 2 * C_CAP * POS_WORDS;
   localparam int BANK_DEPTH = TOTAL_WORDS / BANKS;
+  localparam int FULL_DEPTH = 2 * C_MAX * (D_MAX / CODES_PER_WORD) / BANKS;
   localparam int AW = $clog2(BANK_DEPTH);
   localparam int LIN_W = $clog2(TOTAL_WORDS) + 2;
   localparam int VEC_WORDS = VEC_BITS / BANK_W;
@@ -67,6 +72,9 @@ module sn_spm_kv #(
   localparam int F_SEL_W = (F_ROWS > 1) ? $clog2(F_ROWS) : 1;
 
   // Mapping checks
+  if ((BANKS < TILE_COLS / CODES_PER_WORD) || (BANKS > LINE_WORDS) || (MAX_BANKS < 1)) begin : g_bad_lanes
+    $error("a K/V line needs between 32 and %0d codes built", ATT_LANES);
+  end
   if ((H_CAP % ATT_HEADS) != 0) begin : g_bad_heads
     $error("K/V lines need H_CAP to be a multiple of four heads");
   end
@@ -154,7 +162,7 @@ module sn_spm_kv #(
 
   always_comb begin
     if (rd_kv_q) begin
-      rd_first = kv_base(rd_is_v_q, rd_row_q) + LIN_W'(rd_index_q) * LIN_W'(BANKS);
+      rd_first = kv_base(rd_is_v_q, rd_row_q) + LIN_W'(rd_index_q) * LIN_W'(LINE_WORDS);
       rd_span  = SPAN_W'(BANKS);
     end else if (rd_beat_q) begin
       rd_first = kv_base(rd_is_v_q, rd_row_q) + LIN_W'(rd_index_q) * LIN_W'(BEAT_WORDS);
@@ -176,7 +184,7 @@ module sn_spm_kv #(
       wr_first = kv_base(wr_is_v_q, wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(BEAT_WORDS);
       wr_span  = SPAN_W'(BEAT_WORDS);
     end else if (wr_max_q) begin
-      wr_first = kv_base(wr_is_v_q, wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(BANKS);
+      wr_first = kv_base(wr_is_v_q, wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(LINE_WORDS);
       wr_span  = '0;
     end else if (wr_code_q) begin
       wr_first = slot_base(wr_row_q) + LIN_W'(wr_index_q) * LIN_W'(CODE_WORDS);
@@ -233,7 +241,8 @@ module sn_spm_kv #(
 
     sn_spm_bank #(
         .WIDTH(BANK_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(BANK_DEPTH),
+        .FULL_DEPTH(FULL_DEPTH)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
@@ -249,12 +258,12 @@ module sn_spm_kv #(
 
   // Head maxima, one bank per head of a group
   logic [ATT_HEADS-1:0][AMAX_W-1:0] max_data;
-  logic [ATT_HEADS-1:0] max_room;
+  logic [MAX_BANKS-1:0] max_room;
   logic [1:0] wr_head;
 
   assign wr_head = wr_index_q[3:2];
 
-  for (genvar head = 0; head < ATT_HEADS; head++) begin : g_max
+  for (genvar head = 0; head < MAX_BANKS; head++) begin : g_max
     logic max_write;
     logic [AMAX_W-1:0] max_word;
 
@@ -264,7 +273,8 @@ module sn_spm_kv #(
 
     sn_spm_bank #(
         .WIDTH(AMAX_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(BANK_DEPTH),
+        .FULL_DEPTH(FULL_DEPTH)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
@@ -276,6 +286,10 @@ module sn_spm_kv #(
         .wr_data(max_word),
         .room(max_room[head])
     );
+  end
+
+  for (genvar head = MAX_BANKS; head < ATT_HEADS; head++) begin : g_no_max
+    assign max_data[head] = '0;
   end
 
   assign room = (&bank_room) && (&max_room);
@@ -310,6 +324,7 @@ module sn_spm_kv #(
   end
 
   always_comb begin
+    rd_data = '0;
     for (int i = 0; i < BANKS; i++) begin
       if ((i < ROTATED) && !rd_kv_q2) begin
         rd_data[i*BANK_W+:BANK_W] = bank_data[LO_W'(i)+rd_lo_q2];

@@ -6,6 +6,8 @@
 module sn_spm_vec #(
     parameter int ROWS = 32,
     parameter int WORDS = 64,
+    parameter int FULL_ROWS = ROWS,
+    parameter int FULL_WORDS = WORDS,
     localparam int DATA_W = sn_pkg::LANES * sn_pkg::ACT_W,
     localparam int BANK_DEPTH = ROWS * WORDS / 2,
     localparam int AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1
@@ -80,7 +82,8 @@ module sn_spm_vec #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     sn_spm_bank #(
         .WIDTH(DATA_W),
-        .DEPTH(BANK_DEPTH)
+        .DEPTH(BANK_DEPTH),
+        .FULL_DEPTH(FULL_ROWS * FULL_WORDS / BANKS)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
