@@ -301,8 +301,8 @@ both. ``make coverage`` runs the default seed only.
        a cumulative boundary
    * - ``spm``
      - sn_spm
-     - Every port against a model array, ordering, the F store in place, both
-       builds
+     - Every port against a model array, ordering under contention (held
+       requests), the F store in place, both builds
    * - ``att``
      - sn_att
      - Heads at H = 3, 4 and 16, causal mask, j of 1024 and 1025, the clamp
@@ -394,7 +394,11 @@ are used as built. The clients follow the rules that ``sn_cmd`` keeps: one
 operation at a time from take to done, a spill or fill of 1 to C_CAP rows
 that fit the bank, a head count from 1 to H_CAP that holds still while an
 operation is open, and no F store write or K/V store into the spill's rows
-while the spill is open. The proof therefore shows that ``sn_spm`` raises done
+while the spill is open. Note that the harness sees the requests after the
+hold stage of ``sn_spm``, so the last rule also covers a held request. A
+vector or code write to the F store that is taken in the same cycle as the
+spill and then held is therefore assumed away, although ``sn_cmd`` never
+issues the two together. The proof therefore shows that ``sn_spm`` raises done
 only after the bank has answered every read, and that its own fill cannot
 overlap a spill. Note that the rows rule is narrower than the review's
 wording, because ``sn_cmd`` lets the K/V stores of the next 64-row block start
@@ -1009,10 +1013,12 @@ check as well. Before the epilogue interface carried one ``epi_beat_t``, the
 slang frontend stopped with an internal error on ``sn_rope`` and ``sn_rnd``,
 and the check has not been run on them since.
 
-The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
-client's request (``valid`` and ``region``) to the ``ready`` of the same or
-another client, through the arbiters of the shared regions, and none of them
-is registered or listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
+The check failed for ``sn_spm`` on 70 pairs from a client's request
+(``valid`` and ``region``) to the ``ready`` of the same or another client,
+through the arbiters of the shared regions, up to 339 ps. Its client readies
+now come from one flop and a request that loses its region is held (see the
+Scratchpad part of the architecture document). At the layout size the check
+finds no pair. ``sn_att`` and ``sn_tmx`` have not been through the check.
 
 The synth step of the check also gives the size of each unit in the cut
 build. These figures come from the flow's synthesis statistics of the units
@@ -1059,15 +1065,41 @@ that were run.
      - 8
 
 ``make synth`` counted 3.06 million cells in the cut build and 2.69 million in
-the full one, although the cut build is smaller. The RAM wrapper maps an array
-to a fakeram macro only above 4,096 bits, and the arrays that the cut
-parameters shrink fall under that line and are built from flops. Counting the
-arrays of both elaborated builds gives 171 macros in the full build and 49 in
-the cut one, and 99,540 flop bits in the cut build against 19,584 in the full
-one. Most of the difference is the K/V code bank (32 arrays of 32 x 64 bits,
-65,536 bits), then the K/V maxima and the H buffer (5,120 bits each), the
-attention score buffer and the norm weights (4,096 bits each). At about five
-cells per flop in ``sn_spm`` that accounts for the gap. The full build was not
-synthesized again to confirm the split, and the wrapper's rule is unchanged.
-The per-unit cells and flops of ``make synth`` in both builds have not been
-recorded on this tree.
+the full one, although the cut build is smaller. The RAM wrapper mapped an
+array to a fakeram macro only above 4,096 bits, and the arrays that the cut
+parameters shrink fell under that line and were built from flops. The wrapper
+now decides from the depth the same array has in the full build (its
+``FULL_DEPTH`` parameter, which defaults to ``DEPTH``), and the scratchpad
+banks, the attention score buffer and the norm weights pass it. The full build
+maps exactly as before.
+
+We count the arrays by reading each build through slang flattened, as
+``make elab`` does, then running ``memory_collect`` in Yosys and adding up the
+``$mem_v2`` cells of ``sn_ram_sp`` and ``sn_ram_tp`` (the flop arrays of the
+wrapper) and the fakeram instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Wrapper flop bits before
+     - Wrapper flop bits after
+     - Macros before
+     - Macros after
+   * - full
+     - 19,584
+     - 19,584
+     - 171
+     - 171
+   * - cut
+     - 99,540
+     - 15,572
+     - 49
+     - 89
+
+Before the change most of the difference was the K/V code bank (32 arrays of
+64 x 32 bits, 65,536 bits), then the K/V maxima and the H buffer (5,120 bits
+each), the attention score buffer and the norm weights (4,096 bits each).
+The cut build was not synthesized again after the change. The per-unit cells
+and flops of ``make synth`` in both builds have not been recorded on this
+tree.

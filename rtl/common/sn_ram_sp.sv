@@ -5,8 +5,9 @@
 module sn_ram_sp #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
-    // Depth of this array in the full build. A reduced build keeps the macros
+    // Shape of this array in the full build. A reduced build keeps the macros
     // of the full one, else its shrunken arrays turn into large flop arrays.
+    parameter int FULL_WIDTH = WIDTH,
     parameter int FULL_DEPTH = DEPTH,
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -26,7 +27,7 @@ module sn_ram_sp #(
   localparam int KIND_SHALLOW_WIDE = 2;
   localparam int KIND_WIDE = 3;
 
-  if (WIDTH * FULL_DEPTH <= SMALL_BITS) begin : g_flops
+  if (FULL_WIDTH * FULL_DEPTH <= SMALL_BITS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin

@@ -10,8 +10,11 @@ module sn_spm #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
     parameter int F_CAP = sn_pkg::F_MAX,
-    // Codes of a K/V line that are built, fewer only in the layout build
-    parameter int KV_LANES = sn_pkg::ATT_LANES
+    // Lanes built in the layout build. The ports keep their product width,
+    // and the lanes that are not built read as zero.
+    parameter int KV_LANES = sn_pkg::ATT_LANES,
+    parameter int VEC_LANES = sn_pkg::LANES,
+    parameter int SLICE_BANKS = sn_pkg::TILE_COLS / sn_pkg::LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,6 +49,8 @@ module sn_spm #(
   localparam int D_WORDS = D_CAP / LANES;
   localparam int F_ROWS = ffn_block_rows(C_CAP, D_CAP, F_CAP);
   localparam int VEC_BITS = LANES * ACT_W;
+  localparam int VEC_BUILT = VEC_LANES * ACT_W;
+  localparam logic [VEC_BITS-1:0] VEC_MASK = {VEC_BITS{1'b1}} >> (VEC_BITS - VEC_BUILT);
   localparam int CODE_BITS = LANES * CODE_W;
   localparam int SLICE_BITS = TILE_COLS * CODE_W;
   localparam int LINE_BITS = ATT_LANES * CODE_W;
@@ -227,7 +232,7 @@ module sn_spm #(
   assign in_wr_target[WR_NRM] = vec_array(vec_wr_nrm.region);
   assign in_wr_row[WR_NRM] = vec_wr_nrm.row;
   assign in_wr_index[WR_NRM] = vec_wr_nrm.word;
-  assign in_wr_data[WR_NRM] = vec_wr_nrm.data;
+  assign in_wr_data[WR_NRM] = vec_wr_nrm.data & VEC_MASK;
   assign in_wr_is_v[WR_NRM] = 1'b0;
   assign in_wr_amax_valid[WR_NRM] = 1'b0;
   assign in_wr_amax[WR_NRM] = '0;
@@ -236,7 +241,7 @@ module sn_spm #(
   assign in_wr_target[WR_ATT] = vec_array(vec_wr_att.region);
   assign in_wr_row[WR_ATT] = vec_wr_att.row;
   assign in_wr_index[WR_ATT] = vec_wr_att.word;
-  assign in_wr_data[WR_ATT] = vec_wr_att.data;
+  assign in_wr_data[WR_ATT] = vec_wr_att.data & VEC_MASK;
   assign in_wr_is_v[WR_ATT] = 1'b0;
   assign in_wr_amax_valid[WR_ATT] = 1'b0;
   assign in_wr_amax[WR_ATT] = '0;
@@ -245,7 +250,7 @@ module sn_spm #(
   assign in_wr_target[WR_FFN] = vec_array(vec_wr_ffn.region);
   assign in_wr_row[WR_FFN] = vec_wr_ffn.row;
   assign in_wr_index[WR_FFN] = vec_wr_ffn.word;
-  assign in_wr_data[WR_FFN] = vec_wr_ffn.data;
+  assign in_wr_data[WR_FFN] = vec_wr_ffn.data & VEC_MASK;
   assign in_wr_is_v[WR_FFN] = 1'b0;
   assign in_wr_amax_valid[WR_FFN] = 1'b0;
   assign in_wr_amax[WR_FFN] = '0;
@@ -254,7 +259,7 @@ module sn_spm #(
   assign in_wr_target[WR_HEAD] = vec_array(vec_wr_head.region);
   assign in_wr_row[WR_HEAD] = vec_wr_head.row;
   assign in_wr_index[WR_HEAD] = vec_wr_head.word;
-  assign in_wr_data[WR_HEAD] = vec_wr_head.data;
+  assign in_wr_data[WR_HEAD] = vec_wr_head.data & VEC_MASK;
   assign in_wr_is_v[WR_HEAD] = 1'b0;
   assign in_wr_amax_valid[WR_HEAD] = 1'b0;
   assign in_wr_amax[WR_HEAD] = '0;
@@ -310,6 +315,16 @@ module sn_spm #(
   logic [WRITERS-1:0] wr_held_amax_valid;
   logic [WRITERS-1:0][AMAX_W-1:0] wr_held_amax;
 
+  // Data bits each writer can set. Masking the held copy lets synthesis drop
+  // the hold flops of the bits that are always zero.
+  function automatic logic [VEC_BITS-1:0] writer_mask(input int port);
+    case (port)
+      WR_CODE, WR_KV: return VEC_BITS'({CODE_BITS{1'b1}});
+      WR_FILL: return VEC_BITS'({BEAT_W{1'b1}});
+      default: return VEC_MASK;
+    endcase
+  endfunction
+
   // Requests offered to the arbiters
   logic [READERS-1:0] rd_valid;
   logic [READERS-1:0] rd_fire;
@@ -350,7 +365,7 @@ module sn_spm #(
         wr_target[port]     = wr_held_target[port];
         wr_row[port]        = wr_held_row[port];
         wr_index[port]      = wr_held_index[port];
-        wr_data[port]       = wr_held_data[port];
+        wr_data[port]       = wr_held_data[port] & writer_mask(port);
         wr_is_v[port]       = wr_held_is_v[port];
         wr_amax_valid[port] = wr_held_amax_valid[port];
         wr_amax[port]       = wr_held_amax[port];
@@ -534,7 +549,8 @@ module sn_spm #(
       .ROWS(C_CAP),
       .WORDS(D_WORDS),
       .FULL_ROWS(C_MAX),
-      .FULL_WORDS(D_MAX / LANES)
+      .FULL_WORDS(D_MAX / LANES),
+      .STORED_LANES(VEC_LANES)
   ) u_x (
       .clk(clk),
       .rst_n(rst_n),
@@ -552,7 +568,8 @@ module sn_spm #(
   sn_spm_vec #(
       .ROWS(H_ROWS),
       .WORDS(D_WORDS),
-      .FULL_WORDS(D_MAX / LANES)
+      .FULL_WORDS(D_MAX / LANES),
+      .STORED_LANES(VEC_LANES)
   ) u_h (
       .clk(clk),
       .rst_n(rst_n),
@@ -570,7 +587,8 @@ module sn_spm #(
   sn_spm_vec #(
       .ROWS(ATT_BLOCK_MAX),
       .WORDS(D_WORDS),
-      .FULL_WORDS(D_MAX / LANES)
+      .FULL_WORDS(D_MAX / LANES),
+      .STORED_LANES(VEC_LANES)
   ) u_a (
       .clk(clk),
       .rst_n(rst_n),
@@ -590,7 +608,8 @@ module sn_spm #(
   logic [AMAX_W-1:0] code_amax;
 
   sn_spm_code #(
-      .H_CAP(H_CAP)
+      .H_CAP(H_CAP),
+      .SLICE_BANKS(SLICE_BANKS)
   ) u_code (
       .clk(clk),
       .rst_n(rst_n),
@@ -689,6 +708,10 @@ module sn_spm #(
     endcase
   endfunction
 
+  logic [VEC_BITS-1:0] f_data;
+
+  assign f_data = kv_data[VEC_BITS-1:0] & VEC_MASK;
+
   logic [VEC_BITS-1:0] rsp_nrm_data;
   logic [VEC_BITS-1:0] rsp_att_data;
   logic [VEC_BITS-1:0] rsp_ffn_data;
@@ -701,16 +724,13 @@ module sn_spm #(
 
   always_ff @(posedge clk) begin
     if (rsp_stage2[RD_NRM]) begin
-      rsp_nrm_data <=
-          vec_result(rsp_target2[RD_NRM], x_data, h_data, a_data, kv_data[VEC_BITS-1:0]);
+      rsp_nrm_data <= vec_result(rsp_target2[RD_NRM], x_data, h_data, a_data, f_data);
     end
     if (rsp_stage2[RD_ATT]) begin
-      rsp_att_data <=
-          vec_result(rsp_target2[RD_ATT], x_data, h_data, a_data, kv_data[VEC_BITS-1:0]);
+      rsp_att_data <= vec_result(rsp_target2[RD_ATT], x_data, h_data, a_data, f_data);
     end
     if (rsp_stage2[RD_FFN]) begin
-      rsp_ffn_data <=
-          vec_result(rsp_target2[RD_FFN], x_data, h_data, a_data, kv_data[VEC_BITS-1:0]);
+      rsp_ffn_data <= vec_result(rsp_target2[RD_FFN], x_data, h_data, a_data, f_data);
     end
     if (rsp_stage2[RD_TMX]) begin
       if (rsp_target2[RD_TMX] == ARRAY_CODE) begin

@@ -6,6 +6,7 @@ module sn_spm_bank #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
     parameter int BUFFER = 4,
+    parameter int FULL_WIDTH = WIDTH,
     parameter int FULL_DEPTH = DEPTH,
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int PW = $clog2(BUFFER),
@@ -98,6 +99,7 @@ module sn_spm_bank #(
   sn_ram_sp #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
+      .FULL_WIDTH(FULL_WIDTH),
       .FULL_DEPTH(FULL_DEPTH)
   ) u_ram (
       .clk(clk),

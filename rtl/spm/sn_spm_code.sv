@@ -3,6 +3,8 @@
 // read takes one word from every bank.
 module sn_spm_code #(
     parameter int H_CAP = sn_pkg::H_MAX,
+    // Banks of a slice that are built, fewer only in the layout build
+    parameter int SLICE_BANKS = (sn_pkg::TILE_COLS / sn_pkg::LANES),
     localparam int SLICE_BITS = sn_pkg::TILE_COLS * sn_pkg::CODE_W,
     localparam int WORD_BITS = sn_pkg::LANES * sn_pkg::CODE_W
 ) (
@@ -77,9 +79,13 @@ module sn_spm_code #(
   assign wr_bank = wr_word_q[BANK_SEL_W-1:0];
 
   // Code banks
-  logic [BANKS-1:0] bank_room;
+  logic [SLICE_BANKS-1:0] bank_room;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+  for (genvar bank = SLICE_BANKS; bank < BANKS; bank++) begin : g_no_bank
+    assign rd_code[bank*WORD_BITS+:WORD_BITS] = '0;
+  end
+
+  for (genvar bank = 0; bank < SLICE_BANKS; bank++) begin : g_bank
     sn_spm_bank #(
         .WIDTH(WORD_BITS),
         .DEPTH(BANK_DEPTH),

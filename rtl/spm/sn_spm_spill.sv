@@ -355,7 +355,9 @@ module sn_spm_spill
   assign dma_wr_data_valid = spill_data && out_valid;
   assign dma_wr_data = out_head.data;
   assign dma_wr_strb = '1;
-  assign dma_wr_data_last = out_head.record_last;
+  // The FIFO head is unknown until the first beat lands, so the last flag
+  // is kept low without a beat.
+  assign dma_wr_data_last = out_valid && out_head.record_last;
   assign out_ready = spill_data && dma_wr_data_ready;
   assign out_taken = out_valid && out_ready;
   assign spill_end = out_taken && out_head.op_last;

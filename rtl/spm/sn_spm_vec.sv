@@ -8,7 +8,10 @@ module sn_spm_vec #(
     parameter int WORDS = 64,
     parameter int FULL_ROWS = ROWS,
     parameter int FULL_WORDS = WORDS,
+    // Lanes that are stored, fewer only in the layout build
+    parameter int STORED_LANES = sn_pkg::LANES,
     localparam int DATA_W = sn_pkg::LANES * sn_pkg::ACT_W,
+    localparam int STORED_W = STORED_LANES * sn_pkg::ACT_W,
     localparam int BANK_DEPTH = ROWS * WORDS / 2,
     localparam int AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1
 ) (
@@ -43,7 +46,7 @@ module sn_spm_vec #(
   logic wr_valid_q;
   logic [POS_W-1:0] wr_row_q;
   logic [VWORD_W-1:0] wr_word_q;
-  logic [DATA_W-1:0] wr_data_q;
+  logic [STORED_W-1:0] wr_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,7 +66,7 @@ module sn_spm_vec #(
     if (wr_req) begin
       wr_row_q  <= wr_row;
       wr_word_q <= wr_word;
-      wr_data_q <= wr_data;
+      wr_data_q <= wr_data[STORED_W-1:0];
     end
   end
 
@@ -75,14 +78,15 @@ module sn_spm_vec #(
   assign wr_addr = AW'(wr_row_q * ROW_WORDS + wr_word_q[VWORD_W-1:1]);
 
   // Banks
-  logic [BANKS-1:0][DATA_W-1:0] bank_data;
+  logic [BANKS-1:0][STORED_W-1:0] bank_data;
   logic [BANKS-1:0] bank_room;
   logic rd_bank_q;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     sn_spm_bank #(
-        .WIDTH(DATA_W),
+        .WIDTH(STORED_W),
         .DEPTH(BANK_DEPTH),
+        .FULL_WIDTH(DATA_W),
         .FULL_DEPTH(FULL_ROWS * FULL_WORDS / BANKS)
     ) u_bank (
         .clk(clk),
@@ -103,7 +107,7 @@ module sn_spm_vec #(
     end
   end
 
-  assign rd_data = bank_data[rd_bank_q];
+  assign rd_data = DATA_W'(bank_data[rd_bank_q]);
   assign room = &bank_room;
 
 endmodule
