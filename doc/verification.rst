@@ -1064,13 +1064,29 @@ that were run.
      - 96,857
      - 8
 
+These are the cut-build figures, taken before the RAM rule below changed.
+A unit too large for one layout run is laid out at a reduced size, set by
+parameters that only ``syn/pnr/config.mk`` passes (``SN_LAYOUT_<unit>``).
+For ``sn_spm`` these are a context of 16 rows, one of the eight lanes of the
+vector regions, 32 of the 128 codes of a K/V line (eight code banks and one
+head maximum) and one of the four banks of a code slice. The lanes that are
+not built read as zero, and every remaining lane keeps its product path. At
+that size the synth step of ``make pnr-ports`` gives 55,436 cells, 8,053 flops
+and 16 macros (15 fakeram7_256x32 and one fakeram7_256x256), and
+``make pnr-xcheck`` passes. That is still above the 40,000 cells a layout run
+is sized for, because most of what is left does not scale with the lanes: the
+eight K/V banks and their write buffers (1,568 flops), the code slot maxima
+(1,280 flop bits), the spill's output FIFO (1,040) and the wide K/V and code
+read responses.
+
 ``make synth`` counted 3.06 million cells in the cut build and 2.69 million in
 the full one, although the cut build is smaller. The RAM wrapper mapped an
 array to a fakeram macro only above 4,096 bits, and the arrays that the cut
 parameters shrink fell under that line and were built from flops. The wrapper
-now decides from the depth the same array has in the full build (its
-``FULL_DEPTH`` parameter, which defaults to ``DEPTH``), and the scratchpad
-banks, the attention score buffer and the norm weights pass it. The full build
+now decides from the size the same array has in the full build (its
+``FULL_WIDTH`` and ``FULL_DEPTH`` parameters, which default to ``WIDTH`` and
+``DEPTH``), and the scratchpad banks, the attention score buffer and the norm
+weights pass them. The full build
 maps exactly as before.
 
 We count the arrays by reading each build through slang flattened, as

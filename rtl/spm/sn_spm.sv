@@ -501,41 +501,62 @@ module sn_spm #(
   logic [ARRAYS-1:0][POS_W-1:0] array_wr_row;
   logic [ARRAYS-1:0][VWORD_W-1:0] array_wr_index;
   logic [ARRAYS-1:0][VEC_BITS-1:0] array_wr_data;
-  logic [ARRAYS-1:0] array_rd_is_v;
-  logic [ARRAYS-1:0] array_wr_is_v;
-  logic [ARRAYS-1:0] array_wr_amax_valid;
-  logic [ARRAYS-1:0][AMAX_W-1:0] array_wr_amax;
+  logic kv_rd_is_v;
+  logic kv_wr_is_v;
+  logic kv_wr_amax_valid;
+  logic [AMAX_W-1:0] kv_wr_amax;
+  logic code_wr_amax_valid;
+  logic [AMAX_W-1:0] code_wr_amax;
 
   always_comb begin
     for (int array = 0; array < ARRAYS; array++) begin
       array_rd_req[array]   = |array_rd_sel[array];
       array_rd_row[array]   = '0;
       array_rd_index[array] = '0;
-      array_rd_is_v[array]  = 1'b0;
       for (int port = 0; port < READERS; port++) begin
         if (array_rd_sel[array][port]) begin
           array_rd_row[array]   = rd_row[port];
           array_rd_index[array] = rd_index[port];
-          array_rd_is_v[array]  = rd_is_v[port];
         end
       end
 
-      array_wr_req[array] = |array_wr_sel[array];
-      array_wr_row[array] = '0;
+      array_wr_req[array]   = |array_wr_sel[array];
+      array_wr_row[array]   = '0;
       array_wr_index[array] = '0;
-      array_wr_data[array] = '0;
-      array_wr_is_v[array] = 1'b0;
-      array_wr_amax_valid[array] = 1'b0;
-      array_wr_amax[array] = '0;
+      array_wr_data[array]  = '0;
       for (int port = 0; port < WRITERS; port++) begin
         if (array_wr_sel[array][port]) begin
-          array_wr_row[array] = wr_row[port];
+          array_wr_row[array]   = wr_row[port];
           array_wr_index[array] = wr_index[port];
-          array_wr_data[array] = wr_data[port];
-          array_wr_is_v[array] = wr_is_v[port];
-          array_wr_amax_valid[array] = wr_amax_valid[port];
-          array_wr_amax[array] = wr_amax[port];
+          array_wr_data[array]  = wr_data[port];
         end
+      end
+    end
+  end
+
+  // Side data of the granted K/V and code writes
+  always_comb begin
+    kv_rd_is_v = 1'b0;
+    for (int port = 0; port < READERS; port++) begin
+      if (array_rd_sel[ARRAY_KV][port]) begin
+        kv_rd_is_v = rd_is_v[port];
+      end
+    end
+
+    kv_wr_is_v = 1'b0;
+    kv_wr_amax_valid = 1'b0;
+    kv_wr_amax = '0;
+    code_wr_amax_valid = 1'b0;
+    code_wr_amax = '0;
+    for (int port = 0; port < WRITERS; port++) begin
+      if (array_wr_sel[ARRAY_KV][port]) begin
+        kv_wr_is_v = wr_is_v[port];
+        kv_wr_amax_valid = wr_amax_valid[port];
+        kv_wr_amax = wr_amax[port];
+      end
+      if (array_wr_sel[ARRAY_CODE][port]) begin
+        code_wr_amax_valid = wr_amax_valid[port];
+        code_wr_amax = wr_amax[port];
       end
     end
   end
@@ -622,8 +643,8 @@ module sn_spm #(
       .wr_slot(SLOT_W'(array_wr_row[ARRAY_CODE])),
       .wr_word(array_wr_index[ARRAY_CODE]),
       .wr_code(CODE_BITS'(array_wr_data[ARRAY_CODE])),
-      .wr_amax_valid(array_wr_amax_valid[ARRAY_CODE]),
-      .wr_amax(array_wr_amax[ARRAY_CODE]),
+      .wr_amax_valid(code_wr_amax_valid),
+      .wr_amax(code_wr_amax),
       .room(array_room[ARRAY_CODE])
   );
 
@@ -652,7 +673,7 @@ module sn_spm #(
       .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
       .rd_beat(spill_read),
       .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
-      .rd_is_v(array_rd_is_v[ARRAY_KV]),
+      .rd_is_v(kv_rd_is_v),
       .rd_row(array_rd_row[ARRAY_KV]),
       .rd_index(array_rd_index[ARRAY_KV]),
       .rd_data(kv_data),
@@ -662,12 +683,12 @@ module sn_spm #(
       .wr_beat(fill_write && !fill_max),
       .wr_max(fill_write && fill_max),
       .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
-      .wr_is_v(array_wr_is_v[ARRAY_KV]),
+      .wr_is_v(kv_wr_is_v),
       .wr_row(array_wr_row[ARRAY_KV]),
       .wr_index(array_wr_index[ARRAY_KV]),
       .wr_data(array_wr_data[ARRAY_KV]),
-      .wr_amax_valid(array_wr_amax_valid[ARRAY_KV]),
-      .wr_amax(array_wr_amax[ARRAY_KV]),
+      .wr_amax_valid(kv_wr_amax_valid),
+      .wr_amax(kv_wr_amax),
       .room(array_room[ARRAY_KV])
   );
 
