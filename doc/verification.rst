@@ -1071,7 +1071,7 @@ For ``sn_spm`` these are a context of 16 rows, one of the eight lanes of the
 vector regions, 32 of the 128 codes of a K/V line (eight code banks and one
 head maximum) and one of the four banks of a code slice. The lanes that are
 not built read as zero, and every remaining lane keeps its product path. At
-that size the synth step of ``make pnr-ports`` gives 55,436 cells, 8,053 flops
+that size the synth step of ``make pnr-ports`` gives 54,943 cells, 8,053 flops
 and 16 macros (15 fakeram7_256x32 and one fakeram7_256x256), and
 ``make pnr-xcheck`` passes. That is still above the 40,000 cells a layout run
 is sized for, because most of what is left does not scale with the lanes: the

@@ -145,7 +145,7 @@ and was not measured on its own.
 | --- | --- |
 | Clock after layout | The 450 MHz figures are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. Timing after placement and routing exists only for csr |
 | Place and route | `make pnr` passes for csr only. The two port-to-port paths that failed cmd and dma at unit level are now registered (`sn_cmd_layer` takes `wr_idle` through a flop, and `sn_dma` keeps `flush` off the client readies and arbitrates write requests of the previous cycle), but cmd and dma were not laid out again. A wld run on the earlier tree was stopped in global route with -968 ps of setup slack at `dma_rd.req_addr`, before its operation handshake was registered. rope, ffn, nrm, rnd, tmx, att, head and spm were not run |
-| Unit sizes for layout | Synthesized alone in the cut build (the synthesis step of `make pnr-ports`), csr has 2,342 cells, cmd 15,570, dma 49,484, wld 47,296, nrm 90,340, ffn 95,330, head 97,844 and spm 497,061. rope, rnd, att and tmx were not counted. Every unit but csr and cmd is past 40,000 cells, so its layout needs the reduced sizes of a layout-only build. spm has them (`SN_LAYOUT_spm` in `syn/pnr/config.mk`) and synthesizes at that size to 55,436 cells, 8,053 flops and 16 macros, still above 40,000 cells. It has not been laid out |
+| Unit sizes for layout | Synthesized alone in the cut build (the synthesis step of `make pnr-ports`), csr has 2,342 cells, cmd 15,570, dma 49,484, wld 47,296, nrm 90,340, ffn 95,330, head 97,844 and spm 497,061. rope, rnd, att and tmx were not counted. Every unit but csr and cmd is past 40,000 cells, so its layout needs the reduced sizes of a layout-only build. spm has them (`SN_LAYOUT_spm` in `syn/pnr/config.mk`) and synthesizes at that size to 54,943 cells, 8,053 flops and 16 macros, still above 40,000 cells. It has not been laid out |
 | Cut build larger than the full build | `make synth` counted 3.06 million cells in the cut build against 2.69 million in the full one, because the RAM wrapper mapped only arrays over 4,096 bits to macros. The wrapper now decides by the array's size in the full build, which cuts the wrapper's flop bits of the cut build from 99,540 to 15,572 (19,584 in the full build, unchanged) and raises its macros from 49 to 89. These are counts of the elaborated arrays. The cut build has not been synthesized again |
 | Port paths | `make pnr-ports` passed for csr, cmd, dma, wld, nrm, ffn and head on the tree before the one-beat epilogue change. spm passes at its layout size, with no pair left after its client readies were registered. rope and rnd could not be read by the flow before that change and were not run after it, and att and tmx were not run. The budgets listed for nrm and ffn (222 ps) are a tenth of the cycle and were not taken from the timing of `sn_top` |
 | Netlist checks | Only the csr netlist and the spm netlist at its layout size have been through `make pnr-xcheck`. No synthesized netlist has run a top-level test |
