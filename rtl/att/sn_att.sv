@@ -146,7 +146,8 @@ module sn_att #(
 
   sn_ram_sp #(
       .WIDTH(BUILT_HEADS * SCORE_W),
-      .DEPTH(C_CAP)
+      .DEPTH(C_CAP),
+      .FULL_DEPTH(C_MAX)
   ) u_scores (
       .clk(clk),
       .en(score_valid[0] || score_fetch),

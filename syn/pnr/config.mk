@@ -40,6 +40,7 @@ SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
 # a remaining lane or row keeps its product depth.
 SN_LAYOUT_tmx = BUILT_ROWS 3
 SN_LAYOUT_att = BUILT_HEADS 2 BUILT_LANES 2
+SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1
 
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
