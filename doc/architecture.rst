@@ -237,6 +237,10 @@ builds.
 ``sn_ffn`` writes Q values to A buffer slot ``slot``, adds O and down values to
 X row ``row`` with saturation, and for gate and up computes
 ``ff = S(R(S(R(gate s, 65536)) up, 4096))`` into F store slot ``slot``.
+Beats enter ``sn_ffn`` through a two-entry input FIFO, so ``epi_in.ready``
+and the X read request of an O or down beat both come from flops and no path
+runs from an input port to an output port. The FIFO adds a cycle of latency to
+every matmul and still takes a beat every cycle.
 
 Scratchpad
 ----------

@@ -1,12 +1,15 @@
 // Epilogue sink. Q beats go to the A buffer, O and down beats are added to
 // their X words with saturation, and each gate beat is turned into SiLU and
 // multiplied into the up beat that follows it, which goes to the F store.
-// Beats are admitted only when the write FIFO is sure to have room, and X
-// reads are issued on admission so the add waits for as short a time as
-// possible.
+// Beats wait in a two-entry input FIFO and are admitted only when the write
+// FIFO is sure to have room. X reads are issued on admission so the add
+// waits for as short a time as possible.
 module sn_ffn
   import sn_pkg::*;
-(
+#(
+    // Fewer copies, and so fewer lanes, for the layout build only
+    parameter int COPIES = LANES / 2
+) (
     input logic clk,
     input logic rst_n,
     sn_job_if.unit job,
@@ -17,7 +20,8 @@ module sn_ffn
     sn_sink_if.sink sink
 );
 
-  localparam int COPIES = 4;
+  localparam int HALF = LANES / 2;
+  localparam int BUILT_LANES = 2 * COPIES;
   localparam int PER_WORD = 8;
   localparam int TABLE_WORDS = (TABLE_ENTRIES + PER_WORD - 1) / PER_WORD;
   localparam int TABLE_AW = $clog2(TABLE_WORDS);
@@ -30,7 +34,7 @@ module sn_ffn
   localparam int OCC_W = $clog2(DEPTH + 1);
 
   typedef struct packed {
-    logic [LANES-1:0][ACT_W-1:0] value;
+    logic [BUILT_LANES-1:0][ACT_W-1:0] value;
     logic [POS_W-1:0] row;
     logic [SLOT_W-1:0] slot;
     logic [VWORD_W-1:0] word;
@@ -42,7 +46,7 @@ module sn_ffn
     vreg_e region;
     logic [POS_W-1:0] row;
     logic [VWORD_W-1:0] word;
-    logic [LANES-1:0][ACT_W-1:0] data;
+    logic [BUILT_LANES-1:0][ACT_W-1:0] data;
     logic last;
   } write_t;
 
@@ -62,33 +66,72 @@ module sn_ffn
     return ACT_W'(value);
   endfunction
 
+  // Copy c serves lane c and lane HALF + c, so a smaller build keeps both
+  // table read stages.
+  function automatic int built_lane(input int lane);
+    return (lane < COPIES) ? lane : HALF + lane - COPIES;
+  endfunction
+
   logic flush;
   assign flush = job.flush;
 
-  // Admission and X reads
-  logic [OCC_W-1:0] occupancy;
-  logic room;
-  logic accept;
-  logic write_pop;
-  logic gate_retire;
-  beat_t in_beat;
+  // Built lanes in
+  logic [BUILT_LANES-1:0][ACT_W-1:0] epi_value;
+  logic [BUILT_LANES-1:0][ACT_W-1:0] rsp_value;
 
-  assign room = (occupancy < OCC_W'(DEPTH));
-  assign vec_rd.req_valid = epi_in.valid && room && is_residual(epi_in.beat.tags.matrix);
-  assign vec_rd.req_region = VREG_X;
-  assign vec_rd.req_row = epi_in.beat.tags.row;
-  assign vec_rd.req_word = VWORD_W'(epi_in.beat.tags.col >> 3);
-  assign epi_in.ready = room && (!is_residual(epi_in.beat.tags.matrix) || vec_rd.req_ready);
-  assign accept = epi_in.valid && epi_in.ready;
+  always_comb begin
+    for (int lane = 0; lane < BUILT_LANES; lane++) begin
+      epi_value[lane] = epi_in.beat.value[built_lane(lane)];
+      rsp_value[lane] = vec_rd.rsp_data[built_lane(lane)];
+    end
+  end
+
+  // Input register
+  // Beats enter through a two-entry FIFO, so epi_in.ready and the X read
+  // come from flops. It still takes a beat every cycle.
+  beat_t in_beat;
+  beat_t head;
+  logic head_valid;
+  logic accept;
+  logic [1:0] unused_in_count;
 
   assign in_beat = '{
-          value: epi_in.beat.value,
+          value: epi_value,
           row: epi_in.beat.tags.row,
           slot: epi_in.beat.tags.slot,
           word: VWORD_W'(epi_in.beat.tags.col >> 3),
           matrix: epi_in.beat.tags.matrix,
           last: epi_in.beat.tags.last
       };
+
+  sn_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(2)
+  ) u_in_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(epi_in.valid),
+      .in_ready(epi_in.ready),
+      .in_data(in_beat),
+      .out_valid(head_valid),
+      .out_ready(accept),
+      .out_data(head),
+      .count(unused_in_count)
+  );
+
+  // Admission and X reads
+  logic [OCC_W-1:0] occupancy;
+  logic room;
+  logic write_pop;
+  logic gate_retire;
+
+  assign room = (occupancy < OCC_W'(DEPTH));
+  assign vec_rd.req_valid = head_valid && room && is_residual(head.matrix);
+  assign vec_rd.req_region = VREG_X;
+  assign vec_rd.req_row = head.row;
+  assign vec_rd.req_word = head.word;
+  assign accept = head_valid && room && (!is_residual(head.matrix) || vec_rd.req_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -104,7 +147,7 @@ module sn_ffn
   logic [OCC_W-1:0] pending_count;
   logic old_in_ready;
   logic old_valid;
-  logic [LANES-1:0][ACT_W-1:0] old_value;
+  logic [BUILT_LANES-1:0][ACT_W-1:0] old_value;
   logic [OCC_W-1:0] old_count;
   logic issue;
 
@@ -117,7 +160,7 @@ module sn_ffn
       .flush(flush),
       .in_valid(accept),
       .in_ready(pending_in_ready),
-      .in_data(in_beat),
+      .in_data(head),
       .out_valid(pending_valid),
       .out_ready(issue),
       .out_data(pending),
@@ -125,7 +168,7 @@ module sn_ffn
   );
 
   sn_fifo #(
-      .WIDTH(LANES * ACT_W),
+      .WIDTH(BUILT_LANES * ACT_W),
       .DEPTH(DEPTH)
   ) u_old_fifo (
       .clk(clk),
@@ -133,7 +176,7 @@ module sn_ffn
       .flush(flush),
       .in_valid(vec_rd.rsp_valid),
       .in_ready(old_in_ready),
-      .in_data(vec_rd.rsp_data),
+      .in_data(rsp_value),
       .out_valid(old_valid),
       .out_ready(issue && is_residual(pending.matrix)),
       .out_data(old_value),
@@ -168,10 +211,10 @@ module sn_ffn
   end
 
   // Stage 1: residual sums and table indices
-  logic [LANES-1:0][  J_W-1:0] index_q2;
-  logic [LANES-1:0][ACT_W-6:0] rounded;
+  logic [BUILT_LANES-1:0][  J_W-1:0] index_q2;
+  logic [BUILT_LANES-1:0][ACT_W-6:0] rounded;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_index
+  for (genvar lane = 0; lane < BUILT_LANES; lane++) begin : g_index
     sn_rnd_pow2 #(
         .IN_W (ACT_W),
         .SHIFT(6)
@@ -184,7 +227,7 @@ module sn_ffn
   always_ff @(posedge clk) begin
     beat_q[1] <= pending;
     if (is_residual(pending.matrix)) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < BUILT_LANES; lane++) begin
         beat_q[1].value[lane] <=
             saturate(WIDE_W'(signed'(pending.value[lane])) + WIDE_W'(signed'(old_value[lane])));
       end
@@ -192,7 +235,7 @@ module sn_ffn
     for (int stage = 2; stage <= STAGES; stage++) begin
       beat_q[stage] <= beat_q[stage-1];
     end
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < BUILT_LANES; lane++) begin
       logic [ACT_W-6:0] magnitude;
       magnitude = rounded[lane][ACT_W-6] ? -rounded[lane] : rounded[lane];
       index_q2[lane] <= (magnitude > (ACT_W - 5)'(EXP_LIMIT)) ? J_W'(EXP_LIMIT) : J_W'(magnitude);
@@ -231,7 +274,7 @@ module sn_ffn
   logic [COPIES-1:0][PER_WORD-1:0][TBL_W-1:0] table_rdata;
   logic [COPIES-1:0][TABLE_AW-1:0] table_raddr;
   logic table_read;
-  logic [LANES-1:0][J_W-1:0] index_q3;
+  logic [BUILT_LANES-1:0][J_W-1:0] index_q3;
   logic [COPIES-1:0][2:0] pick_q3;
   logic [COPIES-1:0][2:0] pick_q4;
 
@@ -274,8 +317,8 @@ module sn_ffn
   end
 
   // Stage 3 holds the low lanes, stage 4 has all eight and forms s
-  logic [LANES-1:0][TBL_W-1:0] entry_q4;
-  logic [LANES-1:0][  TBL_W:0] weight_q5;
+  logic [BUILT_LANES-1:0][TBL_W-1:0] entry_q4;
+  logic [BUILT_LANES-1:0][  TBL_W:0] weight_q5;
 
   always_ff @(posedge clk) begin
     for (int copy = 0; copy < COPIES; copy++) begin
@@ -284,7 +327,7 @@ module sn_ffn
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < BUILT_LANES; lane++) begin
       logic [TBL_W-1:0] entry;
       entry = (lane < COPIES) ? entry_q4[lane % COPIES] :
           table_rdata[lane%COPIES][pick_q4[lane%COPIES]];
@@ -294,20 +337,20 @@ module sn_ffn
   end
 
   // Stage 5: gate times s
-  logic signed [LANES-1:0][GATE_PROD_W-1:0] gate_prod_q6;
+  logic signed [BUILT_LANES-1:0][GATE_PROD_W-1:0] gate_prod_q6;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < BUILT_LANES; lane++) begin
       gate_prod_q6[lane] <= GATE_PROD_W'(signed'(beat_q[5].value[lane])) *
           GATE_PROD_W'(signed'({1'b0, weight_q5[lane]}));
     end
   end
 
   // Stage 6: SiLU, held for the up beat
-  logic [LANES-1:0][GATE_PROD_W-16:0] silu_rounded;
-  logic [LANES-1:0][ACT_W-1:0] silu_hold;
+  logic [BUILT_LANES-1:0][GATE_PROD_W-16:0] silu_rounded;
+  logic [BUILT_LANES-1:0][ACT_W-1:0] silu_hold;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_silu
+  for (genvar lane = 0; lane < BUILT_LANES; lane++) begin : g_silu
     sn_rnd_pow2 #(
         .IN_W (GATE_PROD_W),
         .SHIFT(16)
@@ -319,24 +362,24 @@ module sn_ffn
 
   always_ff @(posedge clk) begin
     if (stage_valid[6] && (beat_q[6].matrix == MAT_GATE)) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < BUILT_LANES; lane++) begin
         silu_hold[lane] <= saturate(WIDE_W'(signed'(silu_rounded[lane])));
       end
     end
   end
 
   // Stage 7: SiLU times up
-  logic signed [LANES-1:0][UP_PROD_W-1:0] up_prod_q8;
+  logic signed [BUILT_LANES-1:0][UP_PROD_W-1:0] up_prod_q8;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < BUILT_LANES; lane++) begin
       up_prod_q8[lane] <= UP_PROD_W'(signed'(silu_hold[lane])) *
           UP_PROD_W'(signed'(beat_q[7].value[lane]));
     end
   end
 
   // Stage 8: ff, and every write into the FIFO
-  logic [LANES-1:0][UP_PROD_W-12:0] ff_rounded;
+  logic [BUILT_LANES-1:0][UP_PROD_W-12:0] ff_rounded;
   write_t write_in;
   logic write_push;
   logic write_in_ready;
@@ -344,7 +387,7 @@ module sn_ffn
   write_t write_head;
   logic [OCC_W-1:0] write_count;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_ff
+  for (genvar lane = 0; lane < BUILT_LANES; lane++) begin : g_ff
     sn_rnd_pow2 #(
         .IN_W (UP_PROD_W),
         .SHIFT(12)
@@ -368,7 +411,7 @@ module sn_ffn
       end
     endcase
     if (beat_q[STAGES].matrix == MAT_UP) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < BUILT_LANES; lane++) begin
         write_in.data[lane] = saturate(WIDE_W'(signed'(ff_rounded[lane])));
       end
     end
@@ -393,11 +436,22 @@ module sn_ffn
       .count(write_count)
   );
 
+  // Built lanes out
+  logic [LANES-1:0][ACT_W-1:0] write_value;
+
+  always_comb begin
+    write_value = '0;
+    for (int lane = 0; lane < BUILT_LANES; lane++) begin
+      write_value[built_lane(lane)] = write_head.data[lane];
+    end
+  end
+
   assign vec_wr.valid = write_valid;
   assign vec_wr.region = write_head.region;
   assign vec_wr.row = write_head.row;
   assign vec_wr.word = write_head.word;
-  assign vec_wr.data = write_head.data;
+  assign vec_wr.data = write_value;
+
   assign write_pop = write_valid && vec_wr.ready;
 
   always_ff @(posedge clk) begin
