@@ -1071,3 +1071,41 @@ cells per flop in ``sn_spm`` that accounts for the gap. The full build was not
 synthesized again to confirm the split, and the wrapper's rule is unchanged.
 The per-unit cells and flops of ``make synth`` in both builds have not been
 recorded on this tree.
+
+A unit past about 40,000 cells is laid out at a reduced size, set by
+parameters that only the layout build passes (``SN_LAYOUT_<unit>`` in
+``syn/pnr/config.mk``). Their defaults give the product. Lanes that are not
+built drive zero and ignore their inputs, and every remaining lane keeps its
+pipeline stages and adder widths. The sampler of ``sn_head`` is laid out alone
+as the unit ``head_sample`` (``sn_head_sample``), and the head layout leaves
+it out. The figures below come from the synth step of ``make pnr-ports`` at
+the layout size, and the port check and ``make pnr-xcheck`` passed on each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells
+     - Flops
+     - Macros
+   * - ffn
+     - ``COPIES 1`` (one SIGMOID copy, lanes 0 and 4)
+     - 28,964
+     - 3,795
+     - 1
+   * - head
+     - ``H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0``
+     - 34,993
+     - 4,349
+     - 2
+   * - head_sample
+     - none
+     - 27,519
+     - 3,265
+     - 1
+
+Note that with 8 of its 16 MACs the head dot sums two quads in its second
+adder level instead of four, so that stage is shallower in the layout than
+in the product. ``sn_ffn`` keeps one lane of each table read stage, so both
+SIGMOID read paths are laid out.

@@ -6,7 +6,14 @@
 // operation ends once both the logits write and the sampled choice are done.
 module sn_head
   import sn_pkg::*;
-(
+#(
+    // Fewer code slices, MACs and embedding lanes, and the sampler left out,
+    // for the layout build only
+    parameter int H_CAP     = H_MAX,
+    parameter int DOT_MACS  = HEAD_MACS,
+    parameter int EMB_LANES = LANES,
+    parameter bit SAMPLER   = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     sn_job_if.unit job,
@@ -25,7 +32,7 @@ module sn_head
   localparam int LOGIT_DEPTH = 4;
   localparam int X_DEPTH = 2;
   localparam int LOGITS_PER_BEAT = BEAT_W / LOGIT_W;
-  localparam int SLICE_AW = $clog2(H_MAX);
+  localparam int SLICE_AW = $clog2(H_CAP);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -211,7 +218,7 @@ module sn_head
   logic [VWORD_W-1:0] emb_written;
   logic e1_valid;
   logic [VWORD_W-1:0] e1_word;
-  logic [LANES-1:0][EMB_PROD_W-1:0] e1_prod;
+  logic [EMB_LANES-1:0][EMB_PROD_W-1:0] e1_prod;
   logic [LANES-1:0][ACT_W-1:0] e2_x;
   logic x_ready;
   logic x_valid;
@@ -251,14 +258,14 @@ module sn_head
   always_ff @(posedge clk) begin
     if (emb_take) begin
       e1_word <= emb_word;
-      for (int lane = 0; lane < LANES; lane++) begin
+      for (int lane = 0; lane < EMB_LANES; lane++) begin
         e1_prod[lane] <= scale_code(beat_data[64*emb_half+CODE_W*lane+:CODE_W], scale_data);
       end
     end
   end
 
   // |e g| / 4096 < 2^13, so the clamp to 20 bits never acts
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_emb_round
+  for (genvar lane = 0; lane < EMB_LANES; lane++) begin : g_emb_round
     logic signed [EMB_QUO_W-1:0] quo;
 
     sn_rnd_pow2 #(
@@ -270,6 +277,10 @@ module sn_head
     );
 
     assign e2_x[lane] = ACT_W'(quo);
+  end
+
+  for (genvar lane = EMB_LANES; lane < LANES; lane++) begin : g_emb_unbuilt
+    assign e2_x[lane] = '0;
   end
 
   sn_fifo #(
@@ -354,7 +365,10 @@ module sn_head
   assign head_take = head_adv && (state == ST_HEAD_RUN) && codes_loaded && beat_valid &&
       scale_valid;
 
-  sn_head_dot u_dot (
+  sn_head_dot #(
+      .SLICES(H_CAP),
+      .MACS  (DOT_MACS)
+  ) u_dot (
       .clk(clk),
       .rst_n(rst_n),
       .clear(flush || fetch_start),
@@ -465,7 +479,7 @@ module sn_head
   assign dma_wr.data_valid = out_valid && wr_open;
   assign dma_wr.data = out_beat;
   assign dma_wr.strb = '1;
-  assign dma_wr.data_last = wr_last;
+  assign dma_wr.data_last = wr_open && wr_last;
 
   assign head_finished = dma_wr.data_valid && dma_wr.data_ready && wr_last;
 
@@ -495,20 +509,26 @@ module sn_head
     end
   end
 
-  sn_head_sample u_sample (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .tbl(tbl),
-      .start(sample_start),
-      .logit_valid(sample_logit),
-      .logit(logit),
-      .id(logit_id),
-      .row_done(row_done),
-      .rand_word(op_rand_word),
-      .choice_valid(choice_valid),
-      .choice(choice)
-  );
+  // The layout build lays the sampler out alone as its own unit
+  if (SAMPLER) begin : g_sample
+    sn_head_sample u_sample (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush),
+        .tbl(tbl),
+        .start(sample_start),
+        .logit_valid(sample_logit),
+        .logit(logit),
+        .id(logit_id),
+        .row_done(row_done),
+        .rand_word(op_rand_word),
+        .choice_valid(choice_valid),
+        .choice(choice)
+    );
+  end else begin : g_no_sample
+    assign choice_valid = 1'b0;
+    assign choice = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || take_op) begin

@@ -4,7 +4,10 @@
 module sn_head_dot
   import sn_pkg::*;
 #(
-    localparam int SLICE_AW = $clog2(H_MAX)
+    // Fewer slices and MACs for the layout build only
+    parameter  int SLICES   = H_MAX,
+    parameter  int MACS     = HEAD_MACS,
+    localparam int SLICE_AW = $clog2(SLICES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,8 +31,8 @@ module sn_head_dot
     output logic [LOGIT_W-1:0] out_logit
 );
 
-  localparam int SLICES = H_MAX;
-  localparam int HALF_W = HEAD_MACS * CODE_W;
+  localparam int HALF_W = MACS * CODE_W;
+  localparam int QUADS = MACS / 4;
   localparam int PROD_W = 2 * CODE_W;
   localparam int QUAD_W = PROD_W + 2;
   localparam int BEAT_SUM_W = PROD_W + 4;
@@ -62,7 +65,7 @@ module sn_head_dot
         .rdata(q_rdata[half]),
         .we(q_write),
         .waddr(q_slice),
-        .wdata(q_codes[HEAD_MACS*half+:HEAD_MACS])
+        .wdata(q_codes[HEAD_MACS*half+:MACS])
     );
   end
 
@@ -99,12 +102,12 @@ module sn_head_dot
   end
 
   // Stage 1: operands
-  logic [HEAD_MACS-1:0][CODE_W-1:0] e8_s1;
-  logic [HEAD_MACS-1:0][CODE_W-1:0] q_s1;
+  logic [MACS-1:0][CODE_W-1:0] e8_s1;
+  logic [MACS-1:0][CODE_W-1:0] q_s1;
 
   always_ff @(posedge clk) begin
     if (in_take) begin
-      e8_s1  <= in_e8;
+      e8_s1  <= in_e8[MACS-1:0];
       s1_odd <= beat_index[0];
     end
   end
@@ -112,7 +115,7 @@ module sn_head_dot
   assign q_s1 = s1_odd ? q_rdata[1] : q_rdata[0];
 
   // Stage 2: products
-  logic [HEAD_MACS-1:0][PROD_W-1:0] prod_s2;
+  logic [MACS-1:0][PROD_W-1:0] prod_s2;
 
   function automatic logic [PROD_W-1:0] mul8(input logic signed [CODE_W-1:0] a,
                                              input logic signed [CODE_W-1:0] b);
@@ -123,14 +126,15 @@ module sn_head_dot
 
   always_ff @(posedge clk) begin
     if (adv) begin
-      for (int lane = 0; lane < HEAD_MACS; lane++) begin
+      for (int lane = 0; lane < MACS; lane++) begin
         prod_s2[lane] <= mul8(e8_s1[lane], q_s1[lane]);
       end
     end
   end
 
   // Stage 3 and 4: adder tree, two levels each
-  logic [HEAD_MACS/4-1:0][QUAD_W-1:0] quad_s3;
+  logic [QUADS-1:0][QUAD_W-1:0] quad_s3;
+  logic [3:0][QUAD_W-1:0] quads;
   logic [BEAT_SUM_W-1:0] beat_s4;
 
   function automatic logic [QUAD_W-1:0] add4(
@@ -149,12 +153,18 @@ module sn_head_dot
     return sum;
   endfunction
 
+  // Quads of MACs not built add zero
+  always_comb begin
+    quads = '0;
+    quads[QUADS-1:0] = quad_s3;
+  end
+
   always_ff @(posedge clk) begin
     if (adv) begin
-      for (int i = 0; i < HEAD_MACS / 4; i++) begin
+      for (int i = 0; i < QUADS; i++) begin
         quad_s3[i] <= add4(prod_s2[4*i], prod_s2[4*i+1], prod_s2[4*i+2], prod_s2[4*i+3]);
       end
-      beat_s4 <= add4q(quad_s3[0], quad_s3[1], quad_s3[2], quad_s3[3]);
+      beat_s4 <= add4q(quads[0], quads[1], quads[2], quads[3]);
     end
   end
 

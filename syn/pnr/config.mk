@@ -39,6 +39,7 @@ SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
 # heads. The parameters below exist for this build only, and every path of
 # a remaining lane or row keeps its product depth.
 SN_LAYOUT_ffn = COPIES 1
+SN_LAYOUT_head = H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0
 
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
