@@ -360,10 +360,15 @@ Table loader
 ------------
 
 ``sn_wld`` writes tables one entry per cycle on ``sn_tbl_if``. Each owner
-keeps the entries whose ``id`` it holds. The loader computes its read
-addresses and lengths from copies of the job fields taken a cycle late. The
-fields only change between jobs, and the copies keep that arithmetic off the
-path from the ``sn_job_if`` port to the bus port.
+keeps the entries whose ``id`` it holds. The loader and the panel fetch
+compute their read addresses and lengths from copies of the job fields taken a
+cycle late. The fields only change between jobs, and an operation is taken at
+the earliest a cycle after it is offered, so the copies are current when they
+are used. The table address and length go out from registers that trail the
+table position by a cycle, which keeps the address addition off the path to
+the bus port. A table request therefore waits out the first cycle of a load
+and the cycle after each take. ``sn_dma`` holds ``req_ready`` low in that
+second cycle anyway, because the client's request slot is full.
 
 .. list-table::
    :header-rows: 1

@@ -104,6 +104,23 @@ module sn_wld_fetch
   logic [SEG_W-1:0] seg_out;
   logic [$clog2(5)-1:0] seg_count;
 
+  // Job copies
+  // The job fields only change while every unit is idle, and an operation is
+  // taken at the earliest a cycle after it is offered, so copies taken a cycle
+  // late are current at the take. They keep the multiplies and the base
+  // additions off the job port.
+  logic [DIM_W-1:0] d;
+  logic [FDIM_W-1:0] f;
+  logic [ADDR_W-1:0] trit_base;
+  logic [ADDR_W-1:0] layer_bytes;
+
+  always_ff @(posedge clk) begin
+    d <= job_d;
+    f <= job_f;
+    trit_base <= job_trit_base;
+    layer_bytes <= job_layer_bytes;
+  end
+
   assign idle = (state == S_IDLE);
 
   // Rows in the next panel, clipped to the matrix
@@ -173,8 +190,8 @@ module sn_wld_fetch
       layer <= start_layer;
       matrix <= start_matrix;
       pair <= (start_matrix == MAT_GATE);
-      out_dim <= (start_matrix == MAT_GATE) ? job_f : FDIM_W'(job_d);
-      in_dim <= (start_matrix == MAT_DOWN) ? job_f : FDIM_W'(job_d);
+      out_dim <= (start_matrix == MAT_GATE) ? f : FDIM_W'(d);
+      in_dim <= (start_matrix == MAT_DOWN) ? f : FDIM_W'(d);
     end
   end
 
@@ -182,15 +199,15 @@ module sn_wld_fetch
   always_ff @(posedge clk) begin
     case (state)
       S_PRODUCT: begin
-        square_bytes <= ADDR_W'((PROD_W'(job_d) * PROD_W'(job_d)) >> 2);
-        ffn_bytes <= ADDR_W'((PROD_W'(job_f) * PROD_W'(job_d)) >> 2);
-        layer_off <= (layer[0] ? job_layer_bytes : '0) + (layer[1] ? job_layer_bytes << 1 : '0);
+        square_bytes <= ADDR_W'((PROD_W'(d) * PROD_W'(d)) >> 2);
+        ffn_bytes <= ADDR_W'((PROD_W'(f) * PROD_W'(d)) >> 2);
+        layer_off <= (layer[0] ? layer_bytes : '0) + (layer[1] ? layer_bytes << 1 : '0);
         step_bytes <= pair ? (STEP_W'(in_dim) << 3) : (STEP_W'(in_dim) << 4);
         first_row <= '0;
       end
       S_OFFSET: begin
-        layer_off <= layer_off + (layer[2] ? job_layer_bytes << 2 : '0) +
-            (layer[3] ? job_layer_bytes << 3 : '0);
+        layer_off <= layer_off + (layer[2] ? layer_bytes << 2 : '0) +
+            (layer[3] ? layer_bytes << 3 : '0);
         case (matrix)
           MAT_Q: matrix_off <= '0;
           MAT_K: matrix_off <= square_bytes;
@@ -202,8 +219,8 @@ module sn_wld_fetch
         endcase
       end
       S_BASE: begin
-        main_addr <= job_trit_base + layer_off + matrix_off;
-        up_addr   <= job_trit_base + layer_off + matrix_off + ffn_bytes;
+        main_addr <= trit_base + layer_off + matrix_off;
+        up_addr   <= trit_base + layer_off + matrix_off + ffn_bytes;
       end
       S_PANEL: begin
         rows <= next_rows;

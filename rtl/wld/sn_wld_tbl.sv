@@ -67,6 +67,7 @@ module sn_wld_tbl
   logic [ADDR_W-1:0] cos_base;
   logic [ADDR_W-1:0] sin_base;
   logic [ADDR_W-1:0] alpha_base;
+  logic [ADDR_W-1:0] norm_base;
 
   // The job fields are held for the whole job and change only while every
   // unit is idle, so we read them a cycle late. That keeps the address and
@@ -80,6 +81,7 @@ module sn_wld_tbl
     cos_base <= job_cos_base;
     sin_base <= job_sin_base;
     alpha_base <= job_alpha_base;
+    norm_base <= job_norm_base;
   end
 
   // Table list
@@ -133,7 +135,7 @@ module sn_wld_tbl
       wsel <= start_wsel;
     end
     if (state == S_SETUP) begin
-      norm_addr <= job_norm_base + ADDR_W'((NORM_PROD_W'(job_d) * NORM_PROD_W'(norm_sel)) << 1);
+      norm_addr <= norm_base + ADDR_W'((NORM_PROD_W'(d) * NORM_PROD_W'(norm_sel)) << 1);
     end
   end
 
@@ -146,15 +148,35 @@ module sn_wld_tbl
   logic [WORDS_W-1:0] chunk;
   logic [ROOM_W-1:0] chunk_beats;
   logic req_fire;
+  logic req_settled;
+  logic [ADDR_W-1:0] req_addr_q;
+  logic [WORDS_W-1:0] req_words_q;
   logic pop;
 
   assign req_left = tab_words(req_tab) - req_off;
   assign chunk = (req_left > WORDS_W'(CHUNK_WORDS)) ? WORDS_W'(CHUNK_WORDS) : req_left;
   assign chunk_beats = ROOM_W'((chunk + WORDS_W'(3)) >> 2);
-  assign req_valid = (state == S_RUN) && !req_all && (room >= ROOM_W'(CHUNK_BEATS));
-  assign req_addr = tab_base(req_tab) + (ADDR_W'(req_off) << 2);
-  assign req_words = DMA_WORDS_W'(chunk);
   assign req_fire = req_valid && req_ready;
+
+  // The address and length leave from registers a cycle behind the table
+  // position, so a request waits out the first cycle of a load and the cycle
+  // after each take. sn_dma holds ready low in that cycle anyway.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      req_settled <= 1'b0;
+    end else begin
+      req_settled <= (state == S_RUN) && !req_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_addr_q  <= tab_base(req_tab) + (ADDR_W'(req_off) << 2);
+    req_words_q <= chunk;
+  end
+
+  assign req_valid = (state == S_RUN) && req_settled && !req_all && (room >= ROOM_W'(CHUNK_BEATS));
+  assign req_addr  = req_addr_q;
+  assign req_words = DMA_WORDS_W'(req_words_q);
 
   always_ff @(posedge clk) begin
     if (state != S_RUN) begin
