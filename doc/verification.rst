@@ -1014,6 +1014,15 @@ client's request (``valid`` and ``region``) to the ``ready`` of the same or
 another client, through the arbiters of the shared regions, and none of them
 is registered or listed yet. ``sn_att`` and ``sn_tmx`` have not been through the check.
 
+With ``SN_SIZE=layout``, the default of ``make pnr`` and ``make pnr-ports``,
+the flow adds the layout-only parameters of ``syn/pnr/config.mk`` to those of
+the cut build. In ``sn_dma`` and ``sn_wld`` they narrow repeated data storage
+and leave the control paths as they are. ``sn_dma`` builds two of the four
+32-bit words of its R register, realigner and write buffer (``BUILT_WORDS``),
+and ``sn_wld`` fills two of the eight word slots of each panel line in the
+unpacker (``BUILT_SLOTS``). Words and slots that are not built read as zero.
+Both parameters default to the product.
+
 The synth step of the check also gives the size of each unit in the cut
 build. These figures come from the flow's synthesis statistics of the units
 that were run.

@@ -6,7 +6,10 @@
 // one logits row, and a cmd write is a token write while sn_cmd says so.
 module sn_dma
   import sn_pkg::*;
-(
+#(
+    // Words of a beat built on the data paths, fewer only in the layout build
+    parameter int BUILT_WORDS = BEAT_W / 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -185,7 +188,8 @@ module sn_dma
 
   // Read path
   sn_dma_rd #(
-      .CLIENTS(RD_CLIENTS)
+      .CLIENTS(RD_CLIENTS),
+      .BUILT_WORDS(BUILT_WORDS)
   ) u_rd (
       .clk(clk),
       .rst_n(rst_n),
@@ -219,7 +223,8 @@ module sn_dma
   );
 
   sn_dma_realign #(
-      .CLIENTS(RD_CLIENTS)
+      .CLIENTS(RD_CLIENTS),
+      .BUILT_WORDS(BUILT_WORDS)
   ) u_realign (
       .clk(clk),
       .rst_n(rst_n),
@@ -242,7 +247,8 @@ module sn_dma
 
   // Write path
   sn_dma_wr #(
-      .CLIENTS(WR_CLIENTS)
+      .CLIENTS(WR_CLIENTS),
+      .BUILT_WORDS(BUILT_WORDS)
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),

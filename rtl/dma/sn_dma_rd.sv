@@ -7,7 +7,8 @@
 module sn_dma_rd
   import sn_pkg::*;
 #(
-    parameter  int CLIENTS  = 4,
+    parameter int CLIENTS = 4,
+    parameter int BUILT_WORDS = BEAT_W / 32,
     localparam int CLIENT_W = $clog2(CLIENTS)
 ) (
     input logic clk,
@@ -58,6 +59,7 @@ module sn_dma_rd
   localparam int LEN_W = 5;
   localparam int BURST_MAX = 16;
   localparam int OUTSTANDING_MAX = 16;
+  localparam logic [BEAT_W-1:0] BUILT_BITS = BEAT_W'({(32 * BUILT_WORDS) {1'b1}});
 
   typedef struct packed {
     logic [CLIENT_W-1:0] client;
@@ -249,7 +251,7 @@ module sn_dma_rd
 
   always_ff @(posedge clk) begin
     if (r_valid) begin
-      r_data_q <= r_data;
+      r_data_q <= r_data & BUILT_BITS;
       r_resp_q <= r_resp;
       r_last_q <= r_last;
     end

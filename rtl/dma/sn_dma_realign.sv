@@ -8,7 +8,8 @@
 module sn_dma_realign
   import sn_pkg::*;
 #(
-    parameter  int CLIENTS  = 4,
+    parameter int CLIENTS = 4,
+    parameter int BUILT_WORDS = BEAT_W / 32,
     localparam int CLIENT_W = $clog2(CLIENTS)
 ) (
     input logic clk,
@@ -34,6 +35,7 @@ module sn_dma_realign
 );
 
   localparam int WORDS = BEAT_W / 32;
+  localparam logic [BEAT_W-1:0] BUILT_BITS = BEAT_W'({(32 * BUILT_WORDS) {1'b1}});
 
   typedef logic [WORDS-1:0][31:0] beat_t;
 
@@ -111,6 +113,10 @@ module sn_dma_realign
     second_beat.data = keep_words(shifted, beat_tail);
     second_beat.last = 1'b1;
     second_beat.err  = beat_err;
+
+    // Words past BUILT_WORDS stay zero
+    first_beat.data  = first_beat.data & BUILT_BITS;
+    second_beat.data = second_beat.data & BUILT_BITS;
   end
 
   // Per-client output and spill

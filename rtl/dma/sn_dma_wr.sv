@@ -9,7 +9,8 @@
 module sn_dma_wr
   import sn_pkg::*;
 #(
-    parameter  int CLIENTS  = 3,
+    parameter int CLIENTS = 3,
+    parameter int BUILT_WORDS = BEAT_W / 32,
     localparam int CLIENT_W = $clog2(CLIENTS)
 ) (
     input logic clk,
@@ -70,6 +71,8 @@ module sn_dma_wr
   localparam int OUTSTANDING_MAX = 16;
   localparam int WOUT_DEPTH = 4;
   localparam int WOUT_CW = $clog2(WOUT_DEPTH + 1);
+  localparam logic [BEAT_W-1:0] BUILT_BITS = BEAT_W'({(32 * BUILT_WORDS) {1'b1}});
+  localparam logic [BEAT_BYTES-1:0] BUILT_STRB = BEAT_BYTES'({(4 * BUILT_WORDS) {1'b1}});
 
   typedef struct packed {
     logic token;
@@ -255,7 +258,7 @@ module sn_dma_wr
       .rdata(ram_data),
       .we(beat_take),
       .waddr(write_ptr[BUFFER_AW-1:0]),
-      .wdata(data[req_client])
+      .wdata(data[req_client] & BUILT_BITS)
   );
 
   sn_ram_tp #(
@@ -268,7 +271,7 @@ module sn_dma_wr
       .rdata(ram_strb),
       .we(beat_take),
       .waddr(write_ptr[BUFFER_AW-1:0]),
-      .wdata(strb[req_client])
+      .wdata(strb[req_client] & BUILT_STRB)
   );
 
   // Data whose burst has not reached the AW stage is dropped on a flush

@@ -3,7 +3,9 @@
 // matmul's first panel) lands while the array works on the current one.
 // Table loads share the read port and run only while no matmul is open.
 module sn_wld #(
-    parameter int F_CAP = sn_pkg::F_MAX
+    parameter int F_CAP = sn_pkg::F_MAX,
+    // Line slots filled by the unpacker, fewer only in the layout build
+    parameter int BUILT_SLOTS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -215,7 +217,8 @@ module sn_wld #(
   logic full_buf;
 
   sn_wld_unpack #(
-      .LINE_AW(LINE_AW)
+      .LINE_AW(LINE_AW),
+      .BUILT_SLOTS(BUILT_SLOTS)
   ) u_unpack (
       .clk(clk),
       .rst_n(rst_n),

@@ -7,6 +7,7 @@ module sn_wld_unpack
   import sn_pkg::*;
 #(
     parameter int LINE_AW = 4,
+    parameter int BUILT_SLOTS = 8,
     localparam int SEG_WORDS_W = 13,
     localparam int ROW_WORDS_W = 7,
     localparam int BANKS = 4,
@@ -53,6 +54,7 @@ module sn_wld_unpack
   localparam int WORD_W = 32;
   localparam int SLOTS = LINE_W / WORD_W;
   localparam int ROW_W = 6;
+  localparam logic [LINE_W-1:0] BUILT_BITS = LINE_W'({(WORD_W * BUILT_SLOTS) {1'b1}});
 
   // Word placement
   logic [ROW_W-1:0] cur_row;
@@ -196,6 +198,10 @@ module sn_wld_unpack
           end
         end
       end
+
+      // Slots past BUILT_SLOTS stay zero
+      first_data[b] = first_data[b] & BUILT_BITS;
+      line_next[b]  = line_next[b] & BUILT_BITS;
     end
   end
 

@@ -39,6 +39,12 @@ SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
 # heads. The parameters below exist for this build only, and every path of
 # a remaining lane or row keeps its product depth.
 
+# sn_dma builds two of the four 32-bit words of its read and write data paths
+SN_LAYOUT_dma = BUILT_WORDS 2
+
+# sn_wld fills two of the eight 32-bit slots of each panel line
+SN_LAYOUT_wld = BUILT_SLOTS 2
+
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
 else
