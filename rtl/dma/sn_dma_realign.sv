@@ -166,8 +166,8 @@ module sn_dma_realign
 
     assign data_valid[c] = out_valid[c];
     assign data[c] = out_beat[c].data;
-    assign data_last[c] = out_beat[c].last;
-    assign data_err[c] = out_beat[c].err;
+    assign data_last[c] = out_valid[c] && out_beat[c].last;
+    assign data_err[c] = out_valid[c] && out_beat[c].err;
   end
 
   assign idle = (out_valid == '0) && (spill_valid == '0);

@@ -419,7 +419,7 @@ module sn_dma_wr
 
   assign w_data = wout_head.data;
   assign w_strb = wout_head.strb;
-  assign w_last = wout_head.last;
+  assign w_last = w_valid && wout_head.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -469,7 +469,7 @@ module sn_dma_wr
 
   assign resp_token = report_q && report_tag_q.token;
   assign resp_row = report_q && report_tag_q.row;
-  assign resp_last = report_tag_q.last;
+  assign resp_last = report_q && report_tag_q.last;
   assign resp_ok = report_ok_q;
 
   // Flush drain

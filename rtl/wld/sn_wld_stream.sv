@@ -224,14 +224,22 @@ module sn_wld_stream
       .count(queue_count)
   );
 
+  logic queue_tile_last;
+  logic queue_panel_last;
+
   assign {tile_trits,
           tile_beat,
           tile_slice,
-          tile_last,
-          tile_panel_last,
+          queue_tile_last,
+          queue_panel_last,
           tile_matrix,
           tile_out_base,
           tile_out_rows} = queue_out;
+
+  // The queue entries have no reset, so the last flags are masked by valid to
+  // be known from reset on
+  assign tile_last = tile_valid && queue_tile_last;
+  assign tile_panel_last = tile_valid && queue_panel_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
