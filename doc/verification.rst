@@ -1059,6 +1059,15 @@ finds no pair. ``sn_att`` passes it at its layout size (below) with no port pair
 Its outputs come from registers, except ``op.ready`` and ``vdiv.rsp_ready``,
 which also take ``rst_n``, and the check leaves ``rst_n`` out.
 
+With ``SN_SIZE=layout``, the default of ``make pnr`` and ``make pnr-ports``,
+the flow adds the layout-only parameters of ``syn/pnr/config.mk`` to those of
+the cut build. In ``sn_dma`` and ``sn_wld`` they narrow repeated data storage
+and leave the control paths as they are. ``sn_dma`` builds two of the four
+32-bit words of its R register, realigner and write buffer (``BUILT_WORDS``),
+and ``sn_wld`` fills two of the eight word slots of each panel line in the
+unpacker (``BUILT_SLOTS``). Words and slots that are not built read as zero.
+Both parameters default to the product.
+
 The synth step of the check also gives the size of each unit in the cut
 build. These figures come from the flow's synthesis statistics of the units
 that were run.

@@ -44,6 +44,12 @@ SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1
 SN_LAYOUT_ffn = COPIES 1
 SN_LAYOUT_head = H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0
 
+# sn_dma builds two of the four 32-bit words of its read and write data paths
+SN_LAYOUT_dma = BUILT_WORDS 2
+
+# sn_wld fills two of the eight 32-bit slots of each panel line
+SN_LAYOUT_wld = BUILT_SLOTS 2
+
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
 else
