@@ -305,6 +305,15 @@ in ``sn_rnd`` takes one divisor per vector, forms its reciprocal once and
 corrects each quotient and remainder before rounding, eight values per cycle.
 ``sn_att`` uses the same divider for ``S(R(a, b))``.
 
+A client owns the divider from the first beat of a vector to its last. The
+divider works out the first flag of each beat from the last flag of the beat
+before it and only checks the client's ``req_first`` against it, so
+``req_ready`` depends on registers alone. On the way back, ``sn_nrm`` puts
+each result into a two-entry queue for its H or code write and releases the
+divider from the room in that queue. The scratchpad's write readies therefore
+never reach ``vdiv.rsp_ready``, and a ready held high still moves one write
+per cycle.
+
 Division by H
 ~~~~~~~~~~~~~
 

@@ -6,7 +6,9 @@
 module sn_nrm
   import sn_pkg::*;
 #(
-    parameter int H_CAP = H_MAX
+    parameter int H_CAP = H_MAX,
+    // Fewer lanes for the layout build only, lanes 0 to BUILT_LANES - 1 kept
+    parameter int BUILT_LANES = LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,6 +86,17 @@ module sn_nrm
   logic [BCOUNT_W-1:0] rows_done;
 
   assign flush = job.flush;
+
+  // Lanes past BUILT_LANES read as zero
+  logic [LANES-1:0][ACT_W-1:0] rd_data;
+  logic [LANES-1:0][ACT_W-1:0] div_quo;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      rd_data[lane] = (lane < BUILT_LANES) ? vec_rd.rsp_data[lane] : '0;
+      div_quo[lane] = (lane < BUILT_LANES) ? vdiv.rsp_quo[lane] : '0;
+    end
+  end
 
   // Operation control
   assign op.ready = (state == ST_IDLE);
@@ -501,7 +514,7 @@ module sn_nrm
       .in_valid(scan_beat && is_norm),
       .in_first(tag_out.first),
       .in_last(tag_out.last),
-      .in_data(vec_rd.rsp_data),
+      .in_data(rd_data),
       .out_valid(sum_valid),
       .out_sum(sum_value)
   );
@@ -523,7 +536,7 @@ module sn_nrm
       .in_valid(scan_beat && !is_norm),
       .in_first(tag_out.first),
       .in_last(tag_out.last),
-      .in_data(vec_rd.rsp_data),
+      .in_data(rd_data),
       .out_valid(scan_max_valid),
       .out_max(scan_max_value)
   );
@@ -579,7 +592,7 @@ module sn_nrm
     st1_last <= tag_out.last;
     st1_wmode <= tag_out.wmode;
     st1_word <= tag_out.word;
-    st1_x <= vec_rd.rsp_data;
+    st1_x <= rd_data;
   end
 
   // 4 X w for the norm, 127 X for A8
@@ -696,7 +709,7 @@ module sn_nrm
       .ctx_amax(ctx_in.amax),
       .ctx_room(ctx_room),
       .rsp_valid(vdiv.rsp_valid),
-      .rsp_quo(vdiv.rsp_quo),
+      .rsp_quo(div_quo),
       .rsp_tag(vdiv.rsp_tag),
       .rsp_last(vdiv.rsp_last),
       .rsp_ready(vdiv.rsp_ready),

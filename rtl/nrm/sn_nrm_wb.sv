@@ -31,6 +31,8 @@ module sn_nrm_wb
 );
 
   localparam int TAG_FIRST = TAG_W - 1;
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     logic to_codes;
@@ -44,21 +46,36 @@ module sn_nrm_wb
   logic ctx_valid;
   logic [$clog2(CTX_DEPTH+1)-1:0] ctx_count;
   logic rsp_take;
+  logic h_push;
+  logic h_room;
+  logic [OUT_CW-1:0] h_count;
+  logic c_push;
+  logic c_room;
+  logic [OUT_CW-1:0] c_count;
+
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [POS_W-1:0] row;
+    logic [VWORD_W-1:0] word;
+    logic [LANES-1:0][ACT_W-1:0] data;
+  } h_beat_t;
+
+  typedef struct packed {
+    logic last;
+    creg_e region;
+    logic [SLOT_W-1:0] slot;
+    logic [VWORD_W-1:0] word;
+    logic [LANES-1:0][CODE_W-1:0] code;
+    logic [AMAX_W-1:0] amax;
+  } c_beat_t;
+
+  h_beat_t h_in;
+  h_beat_t h_out;
   logic h_valid;
-  logic h_first;
-  logic h_last;
-  logic [POS_W-1:0] h_row;
-  logic [VWORD_W-1:0] h_word;
-  logic [LANES-1:0][ACT_W-1:0] h_data;
-  logic h_free;
+  c_beat_t c_in;
+  c_beat_t c_out;
   logic c_valid;
-  logic c_last;
-  creg_e c_region;
-  logic [SLOT_W-1:0] c_slot;
-  logic [VWORD_W-1:0] c_word;
-  logic [LANES-1:0][CODE_W-1:0] c_code;
-  logic [AMAX_W-1:0] c_amax;
-  logic c_free;
 
   assign ctx_in.to_codes = ctx_to_codes;
   assign ctx_in.region = ctx_region;
@@ -81,65 +98,78 @@ module sn_nrm_wb
       .count(ctx_count)
   );
 
-  assign h_free = !h_valid || vec_wr.ready;
-  assign c_free = !c_valid || code_wr.ready;
-  assign rsp_ready = ctx_valid && (ctx_out.to_codes ? c_free : h_free);
+  // We release the divider from the room of two-entry output queues rather
+  // than from the write readies, which keeps vec_wr.ready and code_wr.ready
+  // off rsp_ready. Two entries still pass one write per cycle.
+  assign rsp_ready = ctx_valid && (ctx_out.to_codes ? c_room : h_room);
   assign rsp_take = rsp_valid && rsp_ready;
+  assign h_push = rsp_take && !ctx_out.to_codes;
+  assign c_push = rsp_take && ctx_out.to_codes;
 
-  // Output registers
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      h_valid <= 1'b0;
-      c_valid <= 1'b0;
-    end else begin
-      if (rsp_take && !ctx_out.to_codes) begin
-        h_valid <= 1'b1;
-      end else if (vec_wr.ready) begin
-        h_valid <= 1'b0;
-      end
-      if (rsp_take && ctx_out.to_codes) begin
-        c_valid <= 1'b1;
-      end else if (code_wr.ready) begin
-        c_valid <= 1'b0;
-      end
+  // Output queues
+  always_comb begin
+    h_in.first = rsp_tag[TAG_FIRST];
+    h_in.last = rsp_last;
+    h_in.row = POS_W'(ctx_out.slot[0]);
+    h_in.word = rsp_tag[VWORD_W-1:0];
+    h_in.data = rsp_quo;
+    c_in.last = rsp_last;
+    c_in.region = ctx_out.region;
+    c_in.slot = ctx_out.slot;
+    c_in.word = rsp_tag[VWORD_W-1:0];
+    c_in.amax = ctx_out.amax;
+    for (int lane = 0; lane < LANES; lane++) begin
+      c_in.code[lane] = rsp_quo[lane][CODE_W-1:0];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rsp_take && !ctx_out.to_codes) begin
-      h_first <= rsp_tag[TAG_FIRST];
-      h_last  <= rsp_last;
-      h_row   <= POS_W'(ctx_out.slot[0]);
-      h_word  <= rsp_tag[VWORD_W-1:0];
-      h_data  <= rsp_quo;
-    end
-    if (rsp_take && ctx_out.to_codes) begin
-      c_last   <= rsp_last;
-      c_region <= ctx_out.region;
-      c_slot   <= ctx_out.slot;
-      c_word   <= rsp_tag[VWORD_W-1:0];
-      c_amax   <= ctx_out.amax;
-      for (int lane = 0; lane < LANES; lane++) begin
-        c_code[lane] <= rsp_quo[lane][CODE_W-1:0];
-      end
-    end
-  end
+  sn_fifo #(
+      .WIDTH($bits(h_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_h_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(h_push),
+      .in_ready(h_room),
+      .in_data(h_in),
+      .out_valid(h_valid),
+      .out_ready(vec_wr.ready),
+      .out_data(h_out),
+      .count(h_count)
+  );
+
+  sn_fifo #(
+      .WIDTH($bits(c_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_c_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_valid(c_push),
+      .in_ready(c_room),
+      .in_data(c_in),
+      .out_valid(c_valid),
+      .out_ready(code_wr.ready),
+      .out_data(c_out),
+      .count(c_count)
+  );
 
   assign vec_wr.valid = h_valid;
   assign vec_wr.region = VREG_H;
-  assign vec_wr.row = h_row;
-  assign vec_wr.word = h_word;
-  assign vec_wr.data = h_data;
+  assign vec_wr.row = h_out.row;
+  assign vec_wr.word = h_out.word;
+  assign vec_wr.data = h_out.data;
 
   assign code_wr.valid = c_valid;
-  assign code_wr.region = c_region;
-  assign code_wr.slot = c_slot;
-  assign code_wr.word = c_word;
-  assign code_wr.code = c_code;
+  assign code_wr.region = c_out.region;
+  assign code_wr.slot = c_out.slot;
+  assign code_wr.word = c_out.word;
+  assign code_wr.code = c_out.code;
   assign code_wr.amax_valid = 1'b1;
-  assign code_wr.amax = c_amax;
+  assign code_wr.amax = c_out.amax;
 
-  assign row_done = c_valid && code_wr.ready && c_last;
+  assign row_done = c_valid && code_wr.ready && c_out.last;
 
   // H maximum, counted from the writes the scratchpad has accepted
   sn_nrm_amax u_h_max (
@@ -147,9 +177,9 @@ module sn_nrm_wb
       .rst_n(rst_n),
       .clear(flush),
       .in_valid(h_valid && vec_wr.ready),
-      .in_first(h_first),
-      .in_last(h_last),
-      .in_data(h_data),
+      .in_first(h_out.first),
+      .in_last(h_out.last),
+      .in_data(h_out.data),
       .out_valid(hmax_valid),
       .out_max(hmax)
   );

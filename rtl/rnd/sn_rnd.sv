@@ -2,7 +2,10 @@
 // vector divider, each on its own streams.
 module sn_rnd
   import sn_pkg::*;
-(
+#(
+    // Fewer lanes for the layout build only, lanes 0 to BUILT_LANES - 1 kept
+    parameter int BUILT_LANES = LANES
+) (
     input logic clk,
     input logic rst_n,
     sn_job_if.unit job,
@@ -16,7 +19,9 @@ module sn_rnd
     sn_vdiv_if.divider vdiv_att
 );
 
-  sn_rnd_scale u_scale (
+  sn_rnd_scale #(
+      .BUILT_LANES(BUILT_LANES)
+  ) u_scale (
       .clk(clk),
       .rst_n(rst_n),
       .flush(job.flush),
@@ -25,7 +30,9 @@ module sn_rnd
       .epi_out(epi_scaled)
   );
 
-  sn_rnd_quant u_quant (
+  sn_rnd_quant #(
+      .BUILT_LANES(BUILT_LANES)
+  ) u_quant (
       .clk(clk),
       .rst_n(rst_n),
       .flush(job.flush),
@@ -34,7 +41,9 @@ module sn_rnd
       .kv_wr(kv_wr)
   );
 
-  sn_rnd_vdiv u_vdiv (
+  sn_rnd_vdiv #(
+      .BUILT_LANES(BUILT_LANES)
+  ) u_vdiv (
       .clk(clk),
       .rst_n(rst_n),
       .flush(job.flush),

@@ -5,7 +5,9 @@
 // through a restoring divide; one output FIFO keeps both streams in order.
 module sn_rnd_quant
   import sn_pkg::*;
-(
+#(
+    parameter int BUILT_LANES = LANES
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -91,7 +93,7 @@ module sn_rnd_quant
     max_first_q1 <= (epi_in.beat.tags.col[4:3] == 2'd0);
     max_last_q1  <= (epi_in.beat.tags.col[4:3] == 2'd3);
     for (int lane = 0; lane < LANES; lane++) begin
-      mag_q1[lane] <= magnitude(epi_in.beat.value[lane]);
+      mag_q1[lane] <= (lane < BUILT_LANES) ? magnitude(epi_in.beat.value[lane]) : '0;
     end
   end
 
@@ -263,8 +265,10 @@ module sn_rnd_quant
 
   always_comb begin
     out_in = beat_q[LATENCY-1];
-    if (kv_q[LATENCY-1]) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= BUILT_LANES) begin
+        out_in.value[lane] = '0;
+      end else if (kv_q[LATENCY-1]) begin
         out_in.value[lane] = ACT_W'(signed'(round_code(
           quotient_q[6][lane],
           AMAX_W'(remainder_q[6][lane]),

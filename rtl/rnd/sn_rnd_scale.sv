@@ -4,7 +4,9 @@
 // so ready depends on an occupancy count and not on the downstream ready.
 module sn_rnd_scale
   import sn_pkg::*;
-(
+#(
+    parameter int BUILT_LANES = LANES
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -214,7 +216,11 @@ module sn_rnd_scale
   always_comb begin
     fifo_in.tags = tags_q6;
     for (int lane = 0; lane < LANES; lane++) begin
-      fifo_in.value[lane] = saturate(quotient_q6[lane], negative_q6[lane]);
+      if (lane < BUILT_LANES) begin
+        fifo_in.value[lane] = saturate(quotient_q6[lane], negative_q6[lane]);
+      end else begin
+        fifo_in.value[lane] = '0;
+      end
     end
   end
 

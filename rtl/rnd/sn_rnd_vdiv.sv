@@ -4,7 +4,9 @@
 // to have room, since the core pipeline cannot be held.
 module sn_rnd_vdiv
   import sn_pkg::*;
-(
+#(
+    parameter int BUILT_LANES = LANES
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -74,17 +76,26 @@ module sn_rnd_vdiv
 
   assign room = (occupancy < OCC_W'(DEPTH));
 
+  // The first flag of a beat follows from the last flag of the beat before.
+  // We use that instead of req_first to keep the client's first flag off
+  // req_ready, which the core derives from it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      core_first <= 1'b1;
+    end else if (core_accept) begin
+      core_first <= core_last;
+    end
+  end
+
   always_comb begin
     if (owner == OWNER_ATT) begin
       core_valid = vdiv_att.req_valid && room;
-      core_first = vdiv_att.req_first;
       core_num   = vdiv_att.req_num;
       core_den   = vdiv_att.req_den;
       core_last  = vdiv_att.req_last;
       core_side  = '{to_att: 1'b1, tag: vdiv_att.req_tag, last: vdiv_att.req_last};
     end else begin
       core_valid = vdiv_nrm.req_valid && room && (owner == OWNER_NRM);
-      core_first = vdiv_nrm.req_first;
       core_num   = vdiv_nrm.req_num;
       core_den   = vdiv_nrm.req_den;
       core_last  = vdiv_nrm.req_last;
@@ -128,6 +139,13 @@ module sn_rnd_vdiv
   logic rsp_valid;
   logic rsp_pop;
   response_t rsp_head;
+  logic [LANES-1:0][ACT_W-1:0] built_quo;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      built_quo[lane] = (lane < BUILT_LANES) ? out_quo[lane] : '0;
+    end
+  end
 
   sn_fifo #(
       .WIDTH($bits(response_t)),
@@ -138,7 +156,7 @@ module sn_rnd_vdiv
       .flush(flush),
       .in_valid(out_valid),
       .in_ready(rsp_in_ready),
-      .in_data({out_quo, out_side}),
+      .in_data({built_quo, out_side}),
       .out_valid(rsp_valid),
       .out_ready(rsp_pop),
       .out_data(rsp_head),

@@ -10,6 +10,9 @@ module sn_rnd_vdiv_chk #(
     input logic out_valid,
     input logic rsp_in_ready,
     input logic [OCC_W-1:0] rsp_count,
+    input logic core_first,
+    input logic nrm_req_first,
+    input logic att_req_first,
     input logic nrm_req_accept,
     input logic att_req_accept,
     input logic nrm_rsp_valid,
@@ -26,6 +29,15 @@ module sn_rnd_vdiv_chk #(
 
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n || flush) !(nrm_req_accept && att_req_accept));
+
+  // The divider takes the first flag from the previous last flag
+  a_nrm_first :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      nrm_req_accept |-> (nrm_req_first == core_first));
+
+  a_att_first :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      att_req_accept |-> (att_req_first == core_first));
 
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n || flush) !(nrm_rsp_valid && att_rsp_valid));
@@ -72,6 +84,9 @@ bind sn_rnd_vdiv sn_rnd_vdiv_chk #(
     .out_valid(out_valid),
     .rsp_in_ready(rsp_in_ready),
     .rsp_count(rsp_count),
+    .core_first(core_first),
+    .nrm_req_first(vdiv_nrm.req_first),
+    .att_req_first(vdiv_att.req_first),
     .nrm_req_accept(vdiv_nrm.req_valid && vdiv_nrm.req_ready),
     .att_req_accept(vdiv_att.req_valid && vdiv_att.req_ready),
     .nrm_rsp_valid(vdiv_nrm.rsp_valid),

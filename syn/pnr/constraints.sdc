@@ -59,16 +59,13 @@ foreach port [get_ports *] {
 # which leaves 444 ps between the unit and APB budgets.
 #
 # The paths below tie two handshakes together on streams that move one beat
-# per cycle, so they stay combinational. sn_nrm passes the scratchpad write
-# readies back to the divider, and sn_ffn issues the X read of a residual
-# beat in the cycle it admits the beat. Each path gets a tenth of the cycle
-# (222 ps), which the units on either side give up from their half-cycle
-# port budgets. In sn_top each path lies inside one unit-to-unit cycle, which
-# met timing after synthesis.
+# per cycle, so they stay combinational. sn_ffn issues the X read of a
+# residual beat in the cycle it admits the beat. Each path gets a tenth of
+# the cycle (222 ps), which the units on either side give up from their
+# half-cycle port budgets. In sn_top each path lies inside one unit-to-unit
+# cycle, which met timing after synthesis.
 set pass_budget [expr {0.10 * $clk_period}]
 set pass_paths {
-  sn_nrm code_wr.ready vdiv.rsp_ready
-  sn_nrm vec_wr.ready vdiv.rsp_ready
   sn_ffn epi_in.matrix* vec_rd.req_valid
   sn_ffn epi_in.matrix* epi_in.ready
   sn_ffn vec_rd.req_ready epi_in.ready
