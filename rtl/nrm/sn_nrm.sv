@@ -689,6 +689,9 @@ module sn_nrm
       vdiv.req_num[lane] = {
         {(DIV_NUM_W - NUM_W) {beat_out.num[lane][NUM_W-1]}}, beat_out.num[lane]
       };
+      if (lane >= BUILT_LANES) begin
+        vdiv.req_num[lane] = '0;
+      end
     end
   end
 

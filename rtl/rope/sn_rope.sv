@@ -6,7 +6,9 @@
 module sn_rope
   import sn_pkg::*;
 #(
-    parameter int P_ROPE_CAP = P_ROPE_MAX
+    parameter int P_ROPE_CAP  = P_ROPE_MAX,
+    // Fewer lanes for the layout build only, lanes 0 to BUILT_LANES - 1 kept
+    parameter int BUILT_LANES = LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -261,8 +263,10 @@ module sn_rope
 
   always_comb begin
     out_in = beat_q[LATENCY-1];
-    if (is_rotated(beat_q[LATENCY-1].tags.matrix)) begin
-      for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane >= BUILT_LANES) begin
+        out_in.value[lane] = '0;
+      end else if (is_rotated(beat_q[LATENCY-1].tags.matrix)) begin
         if (signed'(rounded[lane]) > signed'(ROUND_W'(ACT_MAX))) begin
           out_in.value[lane] = ACT_W'(ACT_MAX);
         end else if (signed'(rounded[lane]) < signed'(ROUND_W'(ACT_MIN))) begin

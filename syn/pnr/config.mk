@@ -38,6 +38,8 @@ SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
 # A unit past about 40,000 cells is laid out with fewer lanes, rows or
 # heads. The parameters below exist for this build only, and every path of
 # a remaining lane or row keeps its product depth.
+SN_LAYOUT_rope = BUILT_LANES 4
+SN_LAYOUT_rnd = BUILT_LANES 2
 SN_LAYOUT_nrm = BUILT_LANES 2
 
 ifeq ($(SN_SIZE),layout)
