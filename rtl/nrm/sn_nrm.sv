@@ -681,7 +681,8 @@ module sn_nrm
   assign vdiv.req_valid = beat_valid;
   assign vdiv.req_den   = den_out;
   assign vdiv.req_first = beat_out.first;
-  assign vdiv.req_last  = beat_out.last;
+  // Last flags are qualified by valid, so an empty FIFO never shows an X
+  assign vdiv.req_last  = beat_valid && beat_out.last;
   assign vdiv.req_tag   = {beat_out.first, (TAG_W - 1 - VWORD_W)'(0), beat_out.word};
 
   always_comb begin

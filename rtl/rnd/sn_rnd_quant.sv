@@ -325,7 +325,7 @@ module sn_rnd_quant
   assign kv_wr.head = HEAD_W'(out_beat.tags.col >> 5);
   assign kv_wr.word = out_beat.tags.col[4:3];
   assign kv_wr.amax = out_beat.tags.amax;
-  assign kv_wr.last = out_beat.tags.last;
+  assign kv_wr.last = kv_wr.valid && out_beat.tags.last;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

@@ -169,10 +169,11 @@ module sn_rnd_vdiv
 
   assign vdiv_nrm.rsp_quo = rsp_head.quo;
   assign vdiv_nrm.rsp_tag = rsp_head.side.tag;
-  assign vdiv_nrm.rsp_last = rsp_head.side.last;
+  // Last flags are qualified by valid, so an empty FIFO never shows an X
+  assign vdiv_nrm.rsp_last = vdiv_nrm.rsp_valid && rsp_head.side.last;
   assign vdiv_att.rsp_quo = rsp_head.quo;
   assign vdiv_att.rsp_tag = rsp_head.side.tag;
-  assign vdiv_att.rsp_last = rsp_head.side.last;
+  assign vdiv_att.rsp_last = vdiv_att.rsp_valid && rsp_head.side.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -39,7 +39,7 @@ SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
 # heads. The parameters below exist for this build only, and every path of
 # a remaining lane or row keeps its product depth.
 SN_LAYOUT_rope = BUILT_LANES 4
-SN_LAYOUT_rnd = BUILT_LANES 2
+SN_LAYOUT_rnd = BUILT_LANES 1
 SN_LAYOUT_nrm = BUILT_LANES 2
 
 ifeq ($(SN_SIZE),layout)
