@@ -993,8 +993,8 @@ control output is known afterwards. The README lists which units have passed.
 
 ``make pnr-ports`` (``UNIT=name`` for one unit) checks the unit boundaries for
 combinational paths from an input port to an output port, which the unit SDC
-gives no time. It synthesizes each unit of the cut build with the stock synth
-step, then ``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC
+gives no time. It synthesizes each unit with the stock synth step, at its
+layout size unless ``SN_SIZE=cut`` is given (see Layout sizes below), then ``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC
 libraries, the fakeram libraries and the unit SDC. For every input port except
 ``clk`` and ``rst_n`` it finds the worst path to each output port, with the
 bits of a bus folded into one row, and writes the pairs with their delay and
@@ -1006,8 +1006,21 @@ arbiter of ``sn_dma`` still took the client valids of the same cycle, the dma
 report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
 and the check failed on them. A unit that the synth step cannot read fails the
 check as well. Before the epilogue interface carried one ``epi_beat_t``, the
-slang frontend stopped with an internal error on ``sn_rope`` and ``sn_rnd``,
-and the check has not been run on them since.
+slang frontend stopped with an internal error on ``sn_rope`` and ``sn_rnd``.
+Both now pass the check at their layout size with no port pair, and their
+netlists pass ``make pnr-xcheck``.
+
+``sn_nrm`` used to pass the scratchpad write readies back to the divider, which
+gave two listed pairs (``code_wr.ready`` and ``vec_wr.ready`` to
+``vdiv.rsp_ready``). Its H and code writes now leave through two-entry queues,
+which adds no cycle to a beat, and both pairs are off the list. ``sn_rnd_vdiv``
+likewise takes the first flag of a beat from a register rather than from
+``req_first``, which the core turns into ``req_ready`` (see the vector path in
+the architecture document). ``sn_nrm`` passed the check with no pair before
+its last flag was qualified by valid, and the netlist with that change passed
+``make pnr-xcheck``. The last flags of both units (``vdiv.req_last``,
+``rsp_last`` and ``kv_wr.last``) are qualified by valid because ``make
+pnr-xcheck`` failed ``sn_rnd`` on X from its empty response and output FIFOs.
 
 The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
 client's request (``valid`` and ``region``) to the ``ready`` of the same or
@@ -1053,6 +1066,10 @@ that were run.
      - 97,844
      - 12,495
      - 3
+   * - rope
+     - 63,209
+     - 6,337
+     - 2
    * - spm
      - 497,061
      - 96,857
@@ -1071,3 +1088,49 @@ cells per flop in ``sn_spm`` that accounts for the gap. The full build was not
 synthesized again to confirm the split, and the wrapper's rule is unchanged.
 The per-unit cells and flops of ``make synth`` in both builds have not been
 recorded on this tree.
+
+Layout sizes
+~~~~~~~~~~~~
+
+A unit past about 40,000 cells in the cut build is laid out with fewer lanes.
+With ``SN_SIZE=layout``, the default of ``make pnr`` and ``make pnr-ports``,
+the flow adds the parameters under "Layout-only sizes" in
+``syn/pnr/config.mk`` to those of the cut build, and ``SN_SIZE=cut`` leaves
+them out. ``BUILT_LANES`` of ``sn_nrm``, ``sn_rope`` and ``sn_rnd`` keeps lanes
+0 to ``BUILT_LANES - 1``. The other lanes drive zero on the unit's outputs, so
+synthesis removes their logic, while the ports keep their full width and each
+built lane keeps every pipeline stage and adder width of the product. Where
+lanes meet in a tree (the sum of squares and the maxima of ``sn_nrm``, the head
+maximum of ``sn_rnd_quant``), the stages stay, but the nodes fed only by
+removed lanes fold away. With the default of ``LANES`` the units are the
+product, and ``make unit`` for nrm, rope and rnd passed with that default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout parameters
+     - Cells
+     - Flops
+     - Macros
+   * - rope
+     - ``BUILT_LANES 4``
+     - 34,738
+     - 3,833
+     - 2
+   * - rnd
+     - ``BUILT_LANES 1``
+     - 43,787
+     - 6,739
+     - 0
+   * - nrm
+     - ``BUILT_LANES 2``
+     - 44,399
+     - 5,776
+     - 0
+
+Both nrm and rnd stay above 40,000 cells. In ``sn_rnd`` most of the size is
+shared by the lanes (the tag pipelines and FIFOs of the three stages, the alpha
+table in flops and the reciprocal loop of the divider), and two lanes gave
+61,265 cells. ``sn_nrm`` was kept at two lanes so that its sum of squares keeps
+a real adder. All three figures are from the synthesis of this tree's RTL.
