@@ -48,10 +48,13 @@ module sn_nrm_wb
   logic rsp_take;
   logic h_push;
   logic h_room;
-  logic [OUT_CW-1:0] h_count;
   logic c_push;
   logic c_room;
+  // The queue counts go unused because in_ready already gives the room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OUT_CW-1:0] h_count;
   logic [OUT_CW-1:0] c_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic first;
