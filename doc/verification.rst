@@ -1016,11 +1016,11 @@ gave two listed pairs (``code_wr.ready`` and ``vec_wr.ready`` to
 which adds no cycle to a beat, and both pairs are off the list. ``sn_rnd_vdiv``
 likewise takes the first flag of a beat from a register rather than from
 ``req_first``, which the core turns into ``req_ready`` (see the vector path in
-the architecture document). ``sn_nrm`` passed the check with no pair before
-its last flag was qualified by valid, and the netlist with that change passed
-``make pnr-xcheck``. The last flags of both units (``vdiv.req_last``,
-``rsp_last`` and ``kv_wr.last``) are qualified by valid because ``make
-pnr-xcheck`` failed ``sn_rnd`` on X from its empty response and output FIFOs.
+the architecture document). ``sn_nrm`` passes the check with no pair, and its
+netlist passes ``make pnr-xcheck``. The last flags of both units
+(``vdiv.req_last``, ``rsp_last`` and ``kv_wr.last``) are qualified by valid
+because ``make pnr-xcheck`` failed ``sn_rnd`` on X from its empty response and
+output FIFOs.
 
 The check fails for ``sn_spm`` as well. Its report holds 70 pairs from a
 client's request (``valid`` and ``region``) to the ``ready`` of the same or
