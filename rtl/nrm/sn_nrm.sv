@@ -6,7 +6,9 @@
 module sn_nrm
   import sn_pkg::*;
 #(
-    parameter int H_CAP = H_MAX
+    parameter int H_CAP = H_MAX,
+    // Fewer lanes for the layout build only, lanes 0 to BUILT_LANES - 1 kept
+    parameter int BUILT_LANES = LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,6 +86,17 @@ module sn_nrm
   logic [BCOUNT_W-1:0] rows_done;
 
   assign flush = job.flush;
+
+  // Lanes past BUILT_LANES read as zero
+  logic [LANES-1:0][ACT_W-1:0] rd_data;
+  logic [LANES-1:0][ACT_W-1:0] div_quo;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      rd_data[lane] = (lane < BUILT_LANES) ? vec_rd.rsp_data[lane] : '0;
+      div_quo[lane] = (lane < BUILT_LANES) ? vdiv.rsp_quo[lane] : '0;
+    end
+  end
 
   // Operation control
   assign op.ready = (state == ST_IDLE);
@@ -502,7 +515,7 @@ module sn_nrm
       .in_valid(scan_beat && is_norm),
       .in_first(tag_out.first),
       .in_last(tag_out.last),
-      .in_data(vec_rd.rsp_data),
+      .in_data(rd_data),
       .out_valid(sum_valid),
       .out_sum(sum_value)
   );
@@ -524,7 +537,7 @@ module sn_nrm
       .in_valid(scan_beat && !is_norm),
       .in_first(tag_out.first),
       .in_last(tag_out.last),
-      .in_data(vec_rd.rsp_data),
+      .in_data(rd_data),
       .out_valid(scan_max_valid),
       .out_max(scan_max_value)
   );
@@ -580,7 +593,7 @@ module sn_nrm
     st1_last <= tag_out.last;
     st1_wmode <= tag_out.wmode;
     st1_word <= tag_out.word;
-    st1_x <= vec_rd.rsp_data;
+    st1_x <= rd_data;
   end
 
   // 4 X w for the norm, 127 X for A8
@@ -669,7 +682,8 @@ module sn_nrm
   assign vdiv.req_valid = beat_valid;
   assign vdiv.req_den   = den_out;
   assign vdiv.req_first = beat_out.first;
-  assign vdiv.req_last  = beat_out.last;
+  // Last flags are qualified by valid, so an empty FIFO never shows an X
+  assign vdiv.req_last  = beat_valid && beat_out.last;
   assign vdiv.req_tag   = {beat_out.first, (TAG_W - 1 - VWORD_W)'(0), beat_out.word};
 
   always_comb begin
@@ -677,6 +691,9 @@ module sn_nrm
       vdiv.req_num[lane] = {
         {(DIV_NUM_W - NUM_W) {beat_out.num[lane][NUM_W-1]}}, beat_out.num[lane]
       };
+      if (lane >= BUILT_LANES) begin
+        vdiv.req_num[lane] = '0;
+      end
     end
   end
 
@@ -697,7 +714,7 @@ module sn_nrm
       .ctx_amax(ctx_in.amax),
       .ctx_room(ctx_room),
       .rsp_valid(vdiv.rsp_valid),
-      .rsp_quo(vdiv.rsp_quo),
+      .rsp_quo(div_quo),
       .rsp_tag(vdiv.rsp_tag),
       .rsp_last(vdiv.rsp_last),
       .rsp_ready(vdiv.rsp_ready),

@@ -49,6 +49,9 @@ SN_LAYOUT_dma = BUILT_WORDS 2
 
 # sn_wld fills two of the eight 32-bit slots of each panel line
 SN_LAYOUT_wld = BUILT_SLOTS 2
+SN_LAYOUT_rope = BUILT_LANES 4
+SN_LAYOUT_rnd = BUILT_LANES 1
+SN_LAYOUT_nrm = BUILT_LANES 2
 
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))

@@ -58,19 +58,5 @@ foreach port [get_ports *] {
 # budgets. STATUS.BUSY and the refused ring writes read ring.busy from sn_cmd,
 # which leaves 444 ps between the unit and APB budgets.
 #
-# The paths below tie two handshakes together on streams that move one beat
-# per cycle, so they stay combinational. sn_nrm passes the scratchpad write
-# readies back to the divider. Each path gets a tenth of the cycle (222 ps),
-# which the units on either side give up from their half-cycle port budgets.
-# In sn_top each path lies inside one unit-to-unit cycle, which met timing
-# after synthesis.
-set pass_budget [expr {0.10 * $clk_period}]
-set pass_paths {
-  sn_nrm code_wr.ready vdiv.rsp_ready
-  sn_nrm vec_wr.ready vdiv.rsp_ready
-}
-foreach {design from to} $pass_paths {
-  if { $design eq $::env(DESIGN_NAME) } {
-    set_max_delay [expr {$pass_budget + $clk_period}] -from [get_ports $from] -to [get_ports $to]
-  }
-}
+# No other unit has a path from an input port to an output port, and
+# make pnr-ports fails if one appears.
