@@ -92,3 +92,40 @@ pnr-ports-unit:
 	  grep -E '^(ports |Error)' $(call PORTS_LOG,$(UNIT)); \
 	  if [ $$status -eq 0 ] && [ -f $(call PORTS_REPORT,$(UNIT)) ]; then echo "pnr-ports $(UNIT): PASS"; \
 	  else echo "pnr-ports $(UNIT): FAIL"; exit 1; fi
+
+# Gate-level top test
+# Each unit's cut-size netlist in turn replaces its RTL in the cut build of
+# sn_top, which then runs the short reference-shape test of gate_tests.txt.
+# The unit's own bound checkers are left out of that build, because the
+# modules they bind to are no longer inside it.
+GATE_UNITS := csr cmd dma wld nrm ffn head rope rnd spm att tmx
+GATE_UNIT ?= csr cmd dma wld
+GATE_DIR = $(BUILD)/gate
+GATE_TIMEOUT ?= 7200
+
+.PHONY: gate-test gate-unit
+
+gate-test:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
+	@failed=""; for unit in $(GATE_UNIT); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-unit GATE_UNIT=$$unit SN_SIZE=cut || \
+	    failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gate-test failed:$$failed"; exit 1; fi
+
+gate-unit:
+	@test -n "$(filter $(GATE_UNIT),$(GATE_UNITS))" || { echo "GATE_UNIT must be among $(GATE_UNITS)"; exit 2; }
+	@test "$(SN_SIZE)" = cut || { echo "gate-unit needs SN_SIZE=cut"; exit 2; }
+	@test -n "$(XCHECK_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 2; }
+	@mkdir -p $(GATE_DIR)/$(GATE_UNIT)
+	$(call PNR_ORFS,$(GATE_UNIT)) synth
+	@params="$$($(call PNR_ORFS,$(GATE_UNIT)) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
+	  $(PYTHON) dv/gate/wrap.py $(GATE_UNIT) $(abspath $(PNR_DIR))/results/asap7/sn_$(GATE_UNIT)/cut/1_2_yosys.v \
+	    $(GATE_DIR)/$(GATE_UNIT) --params "$$params" --cells $(XCHECK_CELLS)
+	@start=$$(date +%s); \
+	  $(PYTHON) dv/tests/run_top.py --tests dv/gate/gate_tests.txt --build-dir $(GATE_DIR)/$(GATE_UNIT) \
+	    --sources $(GATE_DIR)/$(GATE_UNIT)/files.f -j $(JOBS) --timeout $(GATE_TIMEOUT); status=$$?; \
+	  echo "gate-test $(GATE_UNIT): $$(( $$(date +%s) - start )) s in all"; \
+	  grep -h "Verilator: Walltime" $(GATE_DIR)/$(GATE_UNIT)/cut/build.log; \
+	  if [ $$status -eq 0 ]; then echo "gate-test $(GATE_UNIT): PASS"; \
+	  else echo "gate-test $(GATE_UNIT): FAIL"; exit 1; fi

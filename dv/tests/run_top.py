@@ -21,6 +21,7 @@ JOBS = os.cpu_count() or 1
 SEED = 1
 EXTRA_VFLAGS = []
 EXTRA_PLUSARGS = []
+SOURCES = None
 
 CONFIGS = {
     "full": ["-GC_CAP=256", "-GH_CAP=16", "-GF_CAP=1376", "-GP_ROPE_CAP=256"],
@@ -47,7 +48,10 @@ def rtl_files():
 def build(config, log):
     folder = os.path.join(BUILD, config)
     os.makedirs(folder, exist_ok=True)
-    sources = [] if config == "stub" else rtl_files()
+    if config == "stub":
+        sources = []
+    else:
+        sources = ["-f", SOURCES] if SOURCES else rtl_files()
     bench = sorted(glob.glob(os.path.join(ROOT, "dv", "tb", "*.sv")))
     sources += sorted(bench, key=lambda path: not path.endswith("_pkg.sv"))
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-lint", "-Wno-style",
@@ -202,7 +206,7 @@ def run_test(test, timeout):
 
 
 def main():
-    global BUILD, JOBS, SEED
+    global BUILD, JOBS, SEED, SOURCES
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-k", dest="select", action="append", default=[],
                         help="run only tests whose name contains this (repeatable, any match)")
@@ -213,6 +217,7 @@ def main():
                         help="test list, dv/tests/top_tests.txt by default")
     parser.add_argument("--build-dir", help="build and case folder, build/top by default")
     parser.add_argument("--vflags", default="", help="extra Verilator flags for every build")
+    parser.add_argument("--sources", help="file list in place of the design, model and checker lists")
     parser.add_argument("--plusargs", default="", help="extra plusargs for every test")
     parser.add_argument("--seed", type=int, default=SEED,
                         help="+verilator+seed and +seed of every test, 1 by default")
@@ -223,6 +228,8 @@ def main():
         BUILD = os.path.abspath(args.build_dir)
     JOBS = args.workers
     SEED = args.seed
+    if args.sources:
+        SOURCES = os.path.abspath(args.sources)
     EXTRA_VFLAGS.extend(shlex.split(args.vflags))
     EXTRA_PLUSARGS.extend(shlex.split(args.plusargs))
 
