@@ -1071,3 +1071,34 @@ cells per flop in ``sn_spm`` that accounts for the gap. The full build was not
 synthesized again to confirm the split, and the wrapper's rule is unchanged.
 The per-unit cells and flops of ``make synth`` in both builds have not been
 recorded on this tree.
+
+Synthesized units in the top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-test`` runs a top-level test with one unit's synthesized netlist in
+place of its RTL, one unit at a time, and the rest of the cut build stays RTL.
+``GATE_UNIT`` lists the units to run (csr, cmd, dma and wld by default). For
+each unit the target runs the stock synth step with ``SN_SIZE=cut`` if its
+netlist is missing or stale, so the netlist is the unit exactly as the cut
+build of ``sn_top`` instantiates it. ``dv/gate/wrap.py`` then copies the
+netlist with its module renamed to ``sn_<unit>_gates`` and writes a wrapper
+named ``sn_<unit>`` with the unit's own parameters and interface ports. The
+wrapper connects each flat port of the netlist (``\ring.enable``, for example)
+to its interface member, and stops elaboration if ``sn_top`` passes a
+parameter value other than the one the netlist was synthesized with. The
+ASAP7 RVT cell models of the platform are simulated as they are, including the
+sequential UDPs, which Verilator 5.052 accepts. The fakeram instances of the
+netlist run on the project's own macro models.
+
+The bound checkers of the unit and of its submodules are left out of that
+build, because the modules they bind to are no longer inside it. The
+checkers of every other unit and the testbench's bus checkers stay in.
+
+The test is ``gate_ref_p8`` from ``dv/gate/gate_tests.txt``. It runs the
+reference shape (L=5, D=128, F=336, H=4, V=192) on the cut build with a prompt
+of 8 tokens, 2 generated tokens, the K/V cache on and the memory model holding
+back 20% of address and write-data handshakes (``+bp_pct=20``).
+The testbench compares every logit, token and status block against the
+model's expected memory, as in the normal top-level tests. A build failure, a
+mismatch or the time-out (``GATE_TIMEOUT``, 7,200 s by default) fails the
+unit. Like ``make pnr``, the target is outside CI.

@@ -102,6 +102,9 @@ GATE_UNITS := csr cmd dma wld nrm ffn head rope rnd spm att tmx
 GATE_UNIT ?= csr cmd dma wld
 GATE_DIR = $(BUILD)/gate
 GATE_TIMEOUT ?= 7200
+# The C++ of a netlist model is compiled at -O0. At the default -Os the
+# compiler takes most of a build, and the test itself runs for seconds.
+GATE_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 .PHONY: gate-test gate-unit
 
@@ -124,7 +127,8 @@ gate-unit:
 	    $(GATE_DIR)/$(GATE_UNIT) --params "$$params" --cells $(XCHECK_CELLS)
 	@start=$$(date +%s); \
 	  $(PYTHON) dv/tests/run_top.py --tests dv/gate/gate_tests.txt --build-dir $(GATE_DIR)/$(GATE_UNIT) \
-	    --sources $(GATE_DIR)/$(GATE_UNIT)/files.f -j $(JOBS) --timeout $(GATE_TIMEOUT); status=$$?; \
+	    --sources $(GATE_DIR)/$(GATE_UNIT)/files.f -j $(JOBS) --timeout $(GATE_TIMEOUT) --vflags "$(GATE_VFLAGS)"; \
+	  status=$$?; \
 	  echo "gate-test $(GATE_UNIT): $$(( $$(date +%s) - start )) s in all"; \
 	  grep -h "Verilator: Walltime" $(GATE_DIR)/$(GATE_UNIT)/cut/build.log; \
 	  if [ $$status -eq 0 ]; then echo "gate-test $(GATE_UNIT): PASS"; \

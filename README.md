@@ -77,6 +77,7 @@ of the contract, and confirmation by the model owners is outstanding.
 | `dv/formal/` | Divider equivalence proof and its simulation twin |
 | `dv/coverage/` | Coverage report script, cover points and exclusions |
 | `dv/tests/` | Top-level and performance test lists, runner, `cases/` for inputs written here |
+| `dv/gate/` | Wrapper generator and test list for the top-level test on a unit netlist |
 | `dv/mutants/` | Mutant table, its draw script and runner |
 | `doc/` | Interface specification, microarchitecture, verification and design review |
 | `include/` | Register header for software |
@@ -104,6 +105,7 @@ make lint test elab
 | `make pnr` | The stock OpenROAD flow unit by unit on the cut build, from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
 | `make pnr-ports` | The synthesized unit (`UNIT=name`) timed in OpenSTA for paths from an input port to an output port, failing on any path missing from `syn/pnr/port_paths.txt` or slower than its budget (outside CI) |
 | `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset |
+| `make gate-test` | The short reference-shape top-level test of `dv/gate/gate_tests.txt` on the cut build, with one unit's synthesized netlist in place of its RTL, for each unit of `GATE_UNIT` in turn (csr, cmd, dma and wld by default; outside CI) |
 
 `.ci/run` installs what is missing, then runs `make lint test elab`,
 `make coverage`, `make formal` and `make mutants`. Test inputs that the project writes are in
