@@ -1102,3 +1102,45 @@ The testbench compares every logit, token and status block against the
 model's expected memory, as in the normal top-level tests. A build failure, a
 mismatch or the time-out (``GATE_TIMEOUT``, 7,200 s by default) fails the
 unit. Like ``make pnr``, the target is outside CI.
+
+``GATE_VFLAGS`` passes extra Verilator flags to the build. By default it sets
+the C++ optimization of the model to ``-O0``, because at the default ``-Os``
+the compiler took most of a build (651 of 698 s for cmd). The test then runs
+slower, which matters less than the build for a single short case.
+
+The table gives the runs made so far, on a shared machine with a load of about
+20 on 8 cores, so the times are only a rough guide. Cells are the standard
+cells of the netlist, and the build time is Verilator's own wall time for
+the whole top. csr and cmd were built at ``-Os``, the others at ``-O0``. The
+test takes 67,776 cycles in every run that passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (macros)
+     - Build
+     - Test run
+     - Result
+   * - csr
+     - 2,342
+     - 244 s
+     - 7 s
+     - Pass
+   * - cmd
+     - 15,502
+     - 698 s
+     - 21 s
+     - Pass
+   * - dma
+     - 49,093
+     - 428 s
+     - 512 s
+     - Pass
+   * - wld
+     - 47,288 (8)
+     - 332 s
+     - 231 s
+     - Fail. The first mismatch is token 8 of slot 0, 175 expected and 173
+       written, and every logit of row 0 differs (index 0 is -3,916 expected
+       and -619 written)

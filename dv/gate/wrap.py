@@ -112,15 +112,19 @@ def write_wrapper(path, top, ports, parameters, interfaces, values, shadow=False
     lines.append("  );")
     lines.append("")
 
-    # Each output is reported the first time it differs
+    # An output is compared once it has agreed with the RTL, because data
+    # outputs of unreset flops differ until the first transfer. Each is
+    # reported the first time it differs after that.
     if shadow:
         outputs = [name for direction, name, _, _ in ports if direction == "output"]
+        lines.append(f"  bit [{len(outputs) - 1}:0] agreed = '0;")
         lines.append(f"  bit [{len(outputs) - 1}:0] reported = '0;")
         lines.append("")
         lines.append("  always @(negedge clk) begin")
         lines.append("    if (rst_n) begin")
         for number, name in enumerate(outputs):
-            lines.append(f"      if (!reported[{number}] && {gate_signal(name)} !== {name}) begin")
+            lines.append(f"      if ({gate_signal(name)} === {name}) agreed[{number}] = 1'b1;")
+            lines.append(f"      else if (agreed[{number}] && !reported[{number}]) begin")
             lines.append(f'        $display("[shadow] %0t {name}: rtl %h gates %h", $time, {name}, '
                          f"{gate_signal(name)});")
             lines.append(f"        reported[{number}] = 1'b1;")
