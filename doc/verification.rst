@@ -1144,3 +1144,34 @@ test takes 67,776 cycles in every run that passed.
      - Fail. The first mismatch is token 8 of slot 0, 175 expected and 173
        written, and every logit of row 0 differs (index 0 is -3,916 expected
        and -619 written)
+
+The same case passes on the RTL cut build. With the wld netlist in charge it
+also fails with ``+verilator+seed+2`` and with every flop started at zero
+(``+verilator+rand+reset+0``), each time with other wrong values, so the
+result depends on the initial state of the netlist. ``dv/gate/wrap.py
+--shadow`` was written to find the divergence. It keeps the RTL of the unit
+in charge and runs the netlist beside it on the same inputs, comparing each
+output at the falling edge once it has agreed with the RTL. In that run the
+test passes, and the only outputs reported are ``dma_rd.req_addr`` and
+``dma_rd.req_words`` at 6,462 ns, where both sides hold values that look
+unreset (an RTL address of ``03615db2``). Every other output of the netlist,
+``tile.trits`` and ``tbl.data`` among them, followed the RTL to the end of
+the test. A logic difference in the netlist therefore does not explain the
+failure, and we suspect an ordering effect between the cell models and the
+RTL around the unit when the netlist drives them. The cause has not been
+found.
+
+To check that a run really goes through the netlist, one cell of a copy of
+the csr netlist was changed by hand (the AO21 that drives the flop of
+``ring.tail`` bit 0 became an OA21). The test then failed with no interrupt
+after 231,988 cycles and a wrong status block.
+
+nrm, ffn, head, rope and rnd were started in this order, and spm, att and tmx
+were not tried. The flow synthesis of head, rope and rnd did not get a slot
+on the shared machine in time. The Icarus X check of ``make pnr-xcheck``
+fails on the cut netlists of wld (``tile.tile_last`` and
+``tile.panel_last``), dma (the ``data_last`` and ``data_err`` outputs of
+every read client, ``ctl.resp_last`` and ``m_axi_wlast``) and nrm
+(``vdiv.req_last``). They come from
+flops without reset that the check counts as control by their names. Whether
+any of them is used while its valid is low was not checked.
