@@ -1097,22 +1097,24 @@ checkers of every other unit and the testbench's bus checkers stay in.
 The test is ``gate_ref_p8`` from ``dv/gate/gate_tests.txt``. It runs the
 reference shape (L=5, D=128, F=336, H=4, V=192) on the cut build with a prompt
 of 8 tokens, 2 generated tokens, the K/V cache on and the memory model holding
-back 20% of address and write-data handshakes (``+bp_pct=20``).
-The testbench compares every logit, token and status block against the
-model's expected memory, as in the normal top-level tests. A build failure, a
+back 20% of address and write-data handshakes (``+bp_pct=20``). The
+testbench compares every logit, token and status block against the model's
+expected memory, as in the normal top-level tests. A build failure, a
 mismatch or the time-out (``GATE_TIMEOUT``, 7,200 s by default) fails the
 unit. Like ``make pnr``, the target is outside CI.
 
 ``GATE_VFLAGS`` passes extra Verilator flags to the build. By default it sets
 the C++ optimization of the model to ``-O0``, because at the default ``-Os``
 the compiler took most of a build (651 of 698 s for cmd). The test then runs
-slower, which matters less than the build for a single short case.
+several times slower, and for the largest units run so far it takes longer
+than the build.
 
 The table gives the runs made so far, on a shared machine with a load of about
 20 on 8 cores, so the times are only a rough guide. Cells are the standard
 cells of the netlist, and the build time is Verilator's own wall time for
-the whole top. csr and cmd were built at ``-Os``, the others at ``-O0``. The
-test takes 67,776 cycles in every run that passed.
+the whole top. At ``-Os`` csr took 244 s to build and 7 s to run, and cmd
+698 s and 21 s. The test takes 67,776 cycles in every run that passed. The
+largest process of any build (ffn) peaked at 2.3 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1124,13 +1126,13 @@ test takes 67,776 cycles in every run that passed.
      - Result
    * - csr
      - 2,342
-     - 244 s
-     - 7 s
+     - 72 s
+     - 51 s
      - Pass
    * - cmd
      - 15,502
-     - 698 s
-     - 21 s
+     - 126 s
+     - 118 s
      - Pass
    * - dma
      - 49,093
@@ -1144,6 +1146,18 @@ test takes 67,776 cycles in every run that passed.
      - Fail. The first mismatch is token 8 of slot 0, 175 expected and 173
        written, and every logit of row 0 differs (index 0 is -3,916 expected
        and -619 written)
+   * - ffn
+     - 95,326 (4)
+     - 545 s
+     - 2,909 s
+     - Fail. The job never completes, and the testbench stops with no
+       interrupt after 231,988 cycles. Nothing of the job is written, so the
+       status block at ``00001030`` still holds the fill pattern
+   * - nrm
+     - 103,334
+     - 693 s
+     - over 27 min, not finished
+     - Still running at the time of writing
 
 The same case passes on the RTL cut build. With the wld netlist in charge it
 also fails with ``+verilator+seed+2`` and with every flop started at zero
@@ -1154,9 +1168,9 @@ in charge and runs the netlist beside it on the same inputs, comparing each
 output at the falling edge once it has agreed with the RTL. In that run the
 test passes, and the only outputs reported are ``dma_rd.req_addr`` and
 ``dma_rd.req_words`` at 6,462 ns, where both sides hold values that look
-unreset (an RTL address of ``03615db2``). Every other output of the netlist,
-``tile.trits`` and ``tbl.data`` among them, followed the RTL to the end of
-the test. A logic difference in the netlist therefore does not explain the
+unreset (an RTL address of ``03615db2``). No other output, ``tile.trits`` and
+``tbl.data`` among them, differed from the RTL after first agreeing with it.
+A logic difference in the netlist therefore does not explain the
 failure, and we suspect an ordering effect between the cell models and the
 RTL around the unit when the netlist drives them. The cause has not been
 found.
@@ -1166,12 +1180,12 @@ the csr netlist was changed by hand (the AO21 that drives the flop of
 ``ring.tail`` bit 0 became an OA21). The test then failed with no interrupt
 after 231,988 cycles and a wrong status block.
 
-nrm, ffn, head, rope and rnd were started in this order, and spm, att and tmx
-were not tried. The flow synthesis of head, rope and rnd did not get a slot
-on the shared machine in time. The Icarus X check of ``make pnr-xcheck``
-fails on the cut netlists of wld (``tile.tile_last`` and
-``tile.panel_last``), dma (the ``data_last`` and ``data_err`` outputs of
-every read client, ``ctl.resp_last`` and ``m_axi_wlast``) and nrm
-(``vdiv.req_last``). They come from
-flops without reset that the check counts as control by their names. Whether
-any of them is used while its valid is low was not checked.
+head, rope and rnd were queued for flow synthesis but did not get a slot on
+the shared machine in time, and spm, att and tmx were not tried.
+
+The Icarus X check of ``make pnr-xcheck`` fails on the cut netlists of wld
+(``tile.tile_last`` and ``tile.panel_last``), dma (the ``data_last`` and
+``data_err`` outputs of every read client, ``ctl.resp_last`` and
+``m_axi_wlast``) and nrm (``vdiv.req_last``). They come from flops without
+reset that the check counts as control by their names. Whether any of them
+is used while its valid is low was not checked.

@@ -150,7 +150,7 @@ and was not measured on its own.
 | Unit sizes for layout | Synthesized alone in the cut build (the synthesis step of `make pnr-ports`), csr has 2,342 cells, cmd 15,570, dma 49,484, wld 47,296, nrm 90,340, ffn 95,330, head 97,844 and spm 497,061. rope, rnd, att and tmx were not counted. Every unit but csr and cmd is past 40,000 cells, so its layout needs the reduced sizes of a layout-only build, which no parameter provides yet |
 | Cut build larger than the full build | `make synth` counted 3.06 million cells in the cut build against 2.69 million in the full one. The RAM wrapper maps only arrays over 4,096 bits to macros, and the smaller arrays of the cut build fall under that line and become flops: 99,540 bits against 19,584, mostly the K/V code bank (32 arrays of 32 x 64 bits), the K/V maxima, the H buffer, the attention score buffer and the norm weights. The wrapper's rule is not yet fixed for the cut build, and the split was counted from the elaborated arrays, not from a new synthesis |
 | Port paths | `make pnr-ports` passed for csr, cmd, dma, wld, nrm, ffn and head on the tree before the one-beat epilogue change. It fails for spm (70 paths through the region arbiters, up to 339 ps, neither registered nor listed). rope and rnd could not be read by the flow before that change and were not run after it, and att and tmx were not run. The budgets listed for nrm and ffn (222 ps) are a tenth of the cycle and were not taken from the timing of `sn_top` |
-| Netlist checks | `make pnr-xcheck` passes for the cut netlists of csr, cmd and ffn and fails for wld, dma and nrm on flops without reset that it counts as control by name. `make gate-test` passes with the csr, cmd or dma netlist in place of its RTL and fails with wld (first mismatch: token 8 of slot 0, 175 expected, 173 written), although the wld netlist follows its RTL output for output when both run side by side (`doc/verification.rst`, Synthesized units in the top-level test). nrm and ffn were still running at the time of writing, and head, rope, rnd, spm, att and tmx were not run |
+| Netlist checks | `make pnr-xcheck` passes for the cut netlists of csr, cmd and ffn and fails for wld, dma and nrm on flops without reset that it counts as control by name. `make gate-test` passes with the csr, cmd or dma netlist in place of its RTL. It fails with wld (first mismatch: token 8 of slot 0, 175 expected, 173 written), although the wld netlist follows its RTL output for output when both run side by side, and with ffn, where the job never completes (`doc/verification.rst`, Synthesized units in the top-level test). nrm was still running at the time of writing, and head, rope, rnd, spm, att and tmx were not run |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once, the sampled jobs run 3 steps from an 8-token prompt, and scoring keeps the maximum image but runs with C = 16 in the descriptor. Scoring at C = 256 has not run at the maximum shape |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
