@@ -1180,8 +1180,9 @@ the csr netlist was changed by hand (the AO21 that drives the flop of
 ``ring.tail`` bit 0 became an OA21). The test then failed with no interrupt
 after 231,988 cycles and a wrong status block.
 
-head, rope and rnd were queued for flow synthesis but did not get a slot on
-the shared machine in time, and spm, att and tmx were not tried.
+The flow synthesis of head and rope finished too late for a gate run, rnd
+never got a synthesis slot on the shared machine, and spm, att and tmx were
+not tried.
 
 The Icarus X check of ``make pnr-xcheck`` fails on the cut netlists of wld
 (``tile.tile_last`` and ``tile.panel_last``), dma (the ``data_last`` and
