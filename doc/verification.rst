@@ -1156,7 +1156,7 @@ largest process of any build (ffn) peaked at 2.3 GB.
    * - nrm
      - 103,334
      - 693 s
-     - over 27 min, not finished
+     - over 42 min, not finished
      - Still running at the time of writing
 
 The same case passes on the RTL cut build. With the wld netlist in charge it
