@@ -13,8 +13,24 @@ module sn_wld_fetch_chk (
     input logic claim_valid,
     input logic claim_last,
     input logic [sn_pkg::BCOUNT_W-1:0] claim_out_rows,
-    input logic [sn_pkg::BCOUNT_W-1:0] step_rows
+    input logic [sn_pkg::BCOUNT_W-1:0] step_rows,
+    input logic start,
+    input logic idle,
+    input logic [sn_pkg::DIM_W-1:0] job_d,
+    input logic [sn_pkg::FDIM_W-1:0] job_f,
+    input logic [sn_pkg::ADDR_W-1:0] job_trit_base,
+    input logic [sn_pkg::ADDR_W-1:0] job_layer_bytes,
+    input logic [sn_pkg::DIM_W-1:0] d,
+    input logic [sn_pkg::FDIM_W-1:0] f,
+    input logic [sn_pkg::ADDR_W-1:0] trit_base,
+    input logic [sn_pkg::ADDR_W-1:0] layer_bytes
 );
+
+  // The job copies lag the job port by a cycle, so the job fields must be
+  // settled a cycle before a start and stay put while the fetch runs
+  a_job_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) (start || !idle) |->
+      (d == job_d && f == job_f && trit_base == job_trit_base && layer_bytes == job_layer_bytes));
 
   a_seg_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush) seg_push |-> seg_in_ready);

@@ -10,8 +10,22 @@ module sn_wld_tbl_chk (
     input logic [4:0] room,
     input logic req_valid,
     input logic req_ready,
-    input logic [31:0] req_addr
+    input logic [31:0] req_addr,
+    input logic start,
+    input logic [sn_pkg::DIM_W-1:0] job_d,
+    input logic [sn_pkg::COUNT_W-1:0] job_p_rope,
+    input logic [sn_pkg::ADDR_W-1:0] job_exp_base,
+    input logic [sn_pkg::ADDR_W-1:0] job_norm_base,
+    input logic [sn_pkg::DIM_W-1:0] d,
+    input logic [sn_pkg::COUNT_W-1:0] p_rope,
+    input logic [sn_pkg::ADDR_W-1:0] exp_base,
+    input logic [sn_pkg::ADDR_W-1:0] norm_base
 );
+
+  // The job copies lag the job port by a cycle
+  a_job_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) (start || busy) |->
+      (d == job_d && p_rope == job_p_rope && exp_base == job_exp_base && norm_base == job_norm_base));
 
   // The credit never lets the landing queue overflow
   a_land_room :
