@@ -173,10 +173,13 @@ def main():
         print(f"wrap: parameters are not name and value pairs: {args.params}")
         return 1
     values = dict(zip(pairs[0::2], pairs[1::2]))
+    # A parameter the flow did not set (a layout-only size, say) was
+    # synthesized at its default. The wrapper leaves it out, so elaboration
+    # fails if sn_top ever passes it.
     missing = [name for name in parameters if name not in values]
     if missing:
-        print(f"wrap: no synthesized value for {' '.join(missing)}")
-        return 1
+        print(f"wrap: left at the RTL default: {' '.join(missing)}")
+        parameters = [name for name in parameters if name in values]
 
     # Every flat port must belong to an interface port of the RTL, and every
     # interface port must reach the netlist
