@@ -1021,157 +1021,18 @@ flags of this flow (``--keep-hierarchy`` among them), and runs the latch, loop
 and driver checks of ``syn/elab.ys`` after each read. A frontend failure of the
 synthesis read therefore shows up in CI without a synthesis run.
 
-``make pnr`` takes each unit of the cut build through the stock flow to
-detailed route, from one config (``syn/pnr/config.mk``) and one SDC
-(``syn/pnr/constraints.sdc``). The unit's SystemVerilog interface ports become
-flat ports through slang. Ports that reach the chip keep the budgets of the
-top-level SDC, and every interface port gets half the cycle on each side.
-``syn/pnr/check.tcl`` and ``syn/pnr/check_pnr.py`` fail a unit on an unrouted
-net, a router DRC violation, a row without a tap cell or negative setup or
-hold slack at the WC or BC corner. ``make pnr-xcheck`` simulates one unit's
-synthesized netlist in Icarus from X, holds reset, and checks that every
-control output is known afterwards. The README lists which units have passed.
-
-``make pnr-ports`` (``UNIT=name`` for one unit) checks the unit boundaries for
-combinational paths from an input port to an output port, which the unit SDC
-gives no time. It synthesizes each unit with the stock synth step, at its
-layout size unless ``SN_SIZE=cut`` is given (see Layout sizes below), then ``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC
-libraries, the fakeram libraries and the unit SDC. For every input port except
-``clk`` and ``rst_n`` it finds the worst path to each output port, with the
-bits of a bus folded into one row, and writes the pairs with their delay and
-the budget the SDC leaves them, worst first, to ``build/pnr/ports_<unit>.rpt``.
-The check fails on a pair that ``syn/pnr/port_paths.txt`` does not list, on one
-whose listed budget is not the SDC's, and on one with negative slack. A listed
-pair that is no longer found is only reported. For example, while the write
-arbiter of ``sn_dma`` still took the client valids of the same cycle, the dma
-report held nine pairs such as ``wr_cmd.req_valid`` to ``wr_head.req_ready``,
-and the check failed on them. A unit that the synth step cannot read fails the
-check as well. Before the epilogue interface carried one ``epi_beat_t``, the
-slang frontend stopped with an internal error on ``sn_rope`` and ``sn_rnd``.
-Both now pass the check at their layout size with no port pair, and their
-netlists pass ``make pnr-xcheck``.
-
-``sn_nrm`` used to pass the scratchpad write readies back to the divider, which
-gave two listed pairs (``code_wr.ready`` and ``vec_wr.ready`` to
-``vdiv.rsp_ready``). Its H and code writes now leave through two-entry queues,
-which adds no cycle to a beat, and both pairs are off the list. ``sn_rnd_vdiv``
-likewise takes the first flag of a beat from a register rather than from
-``req_first``, which the core turns into ``req_ready`` (see the vector path in
-the architecture document). ``sn_nrm`` passes the check with no pair, and its
-netlist passes ``make pnr-xcheck``. The last flags of both units
-(``vdiv.req_last``, ``rsp_last`` and ``kv_wr.last``) are qualified by valid
-because ``make pnr-xcheck`` failed ``sn_rnd`` on X from its empty response and
-output FIFOs.
-
-The check failed for ``sn_spm`` on 70 pairs from a client's request
-(``valid`` and ``region``) to the ``ready`` of the same or another client,
-through the arbiters of the shared regions, up to 339 ps. Its client readies
-now come from one flop and a request that loses its region is held (see the
-Scratchpad part of the architecture document). At the layout size the check
-finds no pair. ``sn_att`` passes it at its layout size (below) with no port pair at all.
-Its outputs come from registers, except ``op.ready`` and ``vdiv.rsp_ready``,
-which also take ``rst_n``, and the check leaves ``rst_n`` out.
-
-With ``SN_SIZE=layout``, the default of ``make pnr`` and ``make pnr-ports``,
-the flow adds the layout-only parameters of ``syn/pnr/config.mk`` to those of
-the cut build. In ``sn_dma`` and ``sn_wld`` they narrow repeated data storage
-and leave the control paths as they are. ``sn_dma`` builds two of the four
-32-bit words of its R register, realigner and write buffer (``BUILT_WORDS``),
-and ``sn_wld`` fills two of the eight word slots of each panel line in the
-unpacker (``BUILT_SLOTS``). Words and slots that are not built read as zero.
-Both parameters default to the product.
-
-The synth step of the check also gives the size of each unit in the cut
-build. These figures come from the flow's synthesis statistics of the units
-that were run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Macros
-   * - csr
-     - 2,342
-     - 370
-     - 0
-   * - cmd
-     - 15,570
-     - 2,297
-     - 0
-   * - dma
-     - 49,484
-     - 8,756
-     - 0
-   * - wld
-     - 47,296
-     - 5,332
-     - 8
-   * - nrm
-     - 90,340
-     - 12,480
-     - 0
-   * - ffn
-     - 95,330
-     - 11,242
-     - 4
-   * - head
-     - 97,844
-     - 12,495
-     - 3
-   * - rope
-     - 63,209
-     - 6,337
-     - 2
-   * - spm
-     - 497,061
-     - 96,857
-     - 8
-
-These are the cut-build figures, taken before the RAM rule below changed.
-A unit too large for one layout run is laid out at a reduced size, set by
-parameters that only ``syn/pnr/config.mk`` passes (``SN_LAYOUT_<unit>``).
-For ``sn_spm`` these are a context of 16 rows, one of the eight lanes of the
-vector regions, 32 of the 128 codes of a K/V line (eight code banks and one
-head maximum) and one of the four banks of a code slice. The lanes that are
-not built read as zero, and every remaining lane keeps its product path. At
-that size the synth step of ``make pnr-ports`` gives 54,943 cells, 8,053 flops
-and 16 macros (15 fakeram7_256x32 and one fakeram7_256x256), and
-``make pnr-xcheck`` passes. That is still above the 40,000 cells a layout run
-is sized for, because most of what is left does not scale with the lanes: the
-eight K/V banks and their write buffers (1,568 flops), the code slot maxima
-(1,280 flop bits), the spill's output FIFO (1,040) and the wide K/V and code
-read responses.
-
-``sn_att`` has
-``BUILT_HEADS`` and ``BUILT_LANES``, the heads built and the lanes built in
-each head, and its layout build keeps two heads of two lanes at ``C_CAP`` 32.
-Heads and lanes that are not built drive zero and ignore their inputs. A built
-lane keeps every stage of its dequantize, multiply and accumulate path. The
-score sum of a head still adds 32 products through the same tree, because the
-place of a lane that is not built takes the product of a built one (lane 5
-takes lane 1 when two are built). The flow's synthesis at this size counted
-41,773 cells, 4,730 flops and 2 macros (the EXP tables). We did not run the
-flow on ``sn_att`` at the cut size. In a plain yosys mapping onto the same
-ASAP7 cells, a third lane in each of the two heads added 11,400 cells, about
-5,700 per lane, so the 128 lanes of the cut build come to roughly 730,000
-cells.
-
-``make pnr-xcheck XCHECK_UNIT=att`` at this size first found ``vdiv.req_last``
-unknown after reset in all 32 checked cycles. The beat count behind it was
-loaded only when a request started, so the beat count and head index of the
-divider requests are now reset with ``send_busy``, and the check passes.
+RAM mapping in the cut build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` counted 3.06 million cells in the cut build and 2.69 million in
 the full one, although the cut build is smaller. The RAM wrapper mapped an
 array to a fakeram macro only above 4,096 bits, and the arrays that the cut
-parameters shrink fell under that line and were built from flops. The wrapper
-now decides from the size the same array has in the full build (its
-``FULL_WIDTH`` and ``FULL_DEPTH`` parameters, which default to ``WIDTH`` and
-``DEPTH``), and the scratchpad banks, the attention score buffer and the norm
-weights pass them. The full build
-maps exactly as before.
+parameters shrink fell under that line and were built from flops. That was a
+mistake of the wrapper, so it now decides from the size the same array has in
+the full build (its ``FULL_WIDTH`` and ``FULL_DEPTH`` parameters, which
+default to ``WIDTH`` and ``DEPTH``). The scratchpad banks, the attention score
+buffer and the norm weights pass them, and the full build maps exactly as
+before.
 
 We count the arrays by reading each build through slang flattened, as
 ``make elab`` does, then running ``memory_collect`` in Yosys and adding up the
@@ -1199,82 +1060,406 @@ wrapper) and the fakeram instances.
 
 Before the change most of the difference was the K/V code bank (32 arrays of
 64 x 32 bits, 65,536 bits), then the K/V maxima and the H buffer (5,120 bits
-each), the attention score buffer and the norm weights (4,096 bits each).
-The cut build was not synthesized again after the change. The per-unit cells
-and flops of ``make synth`` in both builds have not been recorded on this
-tree.
+each), the attention score buffer and the norm weights (4,096 bits each). The
+cut build has not been synthesized again since the change, and the per-unit
+cells and flops of ``make synth`` in both builds have not been recorded on
+this tree.
 
-A unit past about 40,000 cells is laid out at a reduced size, set by
-parameters that only the layout build passes (``SN_LAYOUT_<unit>`` in
-``syn/pnr/config.mk``). Their defaults give the product. Lanes that are not
-built drive zero and ignore their inputs, and every remaining lane keeps its
-pipeline stages and adder widths. The sampler of ``sn_head`` is laid out alone
-as the unit ``head_sample`` (``sn_head_sample``), and the head layout leaves
-it out. The figures below come from the synth step of ``make pnr-ports`` at
-the layout size, and the port check and ``make pnr-xcheck`` passed on each.
+Unit layout
+~~~~~~~~~~~
 
-Layout sizes
-~~~~~~~~~~~~
+``make pnr`` takes each unit through the stock flow to detailed route, from
+one config (``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraints.sdc``).
+The unit's SystemVerilog interface ports become flat ports through slang.
+Ports that reach the chip keep the budgets of the top-level SDC, and every
+interface port gets half the cycle on each side. ``syn/pnr/check.tcl`` and
+``syn/pnr/check_pnr.py`` fail a unit on an unrouted net, a router DRC
+violation, a row without a tap cell or negative setup or hold slack at the WC
+or BC corner.
 
-A unit past about 40,000 cells in the cut build is laid out with fewer lanes.
-With ``SN_SIZE=layout``, the default of ``make pnr`` and ``make pnr-ports``,
-the flow adds the parameters under "Layout-only sizes" in
-``syn/pnr/config.mk`` to those of the cut build, and ``SN_SIZE=cut`` leaves
-them out. ``BUILT_LANES`` of ``sn_nrm``, ``sn_rope`` and ``sn_rnd`` keeps lanes
-0 to ``BUILT_LANES - 1``. The other lanes drive zero on the unit's outputs, so
-synthesis removes their logic, while the ports keep their full width and each
-built lane keeps every pipeline stage and adder width of the product. Where
-lanes meet in a tree (the sum of squares and the maxima of ``sn_nrm``, the head
-maximum of ``sn_rnd_quant``), the stages stay, but the nodes fed only by
-removed lanes fold away. With the default of ``LANES`` the units are the
-product, and ``make unit`` for nrm, rope and rnd passed with that default.
+A unit past about 40,000 cells in the cut build is laid out with fewer lanes,
+rows or heads. With ``SN_SIZE=layout``, the default of ``make pnr``,
+``make pnr-ports`` and ``make pnr-xcheck``, the flow adds the parameters under
+"Layout-only sizes" in ``syn/pnr/config.mk`` to those of the cut build, and
+``SN_SIZE=cut`` leaves them out. Each parameter defaults to the product. The
+lanes that are not built drive zero on the unit's outputs and ignore their
+inputs, so synthesis removes their logic, while the ports keep their full
+width and each built lane keeps every pipeline stage and adder width of the
+product. The sampler of ``sn_head`` is laid out alone as the unit
+``head_sample``, and the head layout leaves it out (``SAMPLER 0``).
+
+The sizes below are the flow's synthesis statistics. The cut column was taken
+on earlier trees, before the RAM rule above and the changes listed under
+"Port paths", and is given for scale.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Cut build cells
      - Layout parameters
-     - Cells
+     - Layout cells
      - Flops
      - Macros
+   * - csr
+     - 2,342
+     - none
+     - 2,342
+     - 370
+     - 0
+   * - cmd
+     - 15,570
+     - none
+     - 15,570
+     - 2,297
+     - 0
+   * - dma
+     - 49,093
+     - ``BUILT_WORDS 2``
+     - 30,795
+     - 5,261
+     - 0
+   * - wld
+     - 46,962
+     - ``BUILT_SLOTS 2``
+     - 35,714
+     - 4,718
+     - 8
+   * - tmx
+     - not run
+     - ``BUILT_ROWS 3``
+     - 36,438
+     - 4,263
+     - 4
+   * - att
+     - not run
+     - ``BUILT_HEADS 2 BUILT_LANES 2``
+     - 41,773
+     - 4,730
+     - 2
    * - ffn
-     - ``COPIES 1`` (one SIGMOID copy, lanes 0 and 4)
+     - 95,330
+     - ``COPIES 1``
      - 28,964
      - 3,795
      - 1
    * - head
+     - 97,844
      - ``H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0``
      - 34,993
      - 4,349
      - 2
    * - head_sample
+     - (in head)
      - none
      - 27,519
      - 3,265
      - 1
    * - rope
+     - 63,209
      - ``BUILT_LANES 4``
      - 34,738
      - 3,833
      - 2
    * - rnd
+     - not run
      - ``BUILT_LANES 1``
      - 43,787
      - 6,739
      - 0
    * - nrm
+     - 90,340
      - ``BUILT_LANES 2``
      - 44,399
      - 5,776
      - 0
+   * - spm
+     - 497,061
+     - ``C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1``
+     - 54,943
+     - 8,053
+     - 16
 
-Note that with 8 of its 16 MACs the head dot sums two quads in its second
-adder level instead of four, so that stage is shallower in the layout than
-in the product. ``sn_ffn`` keeps one lane of each table read stage, so both
-SIGMOID read paths are laid out.
+In ``sn_dma`` the parameter keeps two of the four 32-bit words of the R
+register, the realigner and the write buffer, and in ``sn_wld`` two of the
+eight word slots of each panel line. ``sn_tmx`` builds 3 of its 64 tile rows,
+with the accumulator RAM word padded past the 4,096-bit line so that the
+accumulators stay on macros. ``sn_att`` keeps two heads of two lanes, and the
+place of a lane that is not built takes the product of a built one (lane 5
+takes lane 1 when two are built), so each score still adds 32 products
+through the product's tree. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
+copy, so both table read stages are laid out. ``sn_spm`` keeps a context of
+16 rows, one of the eight lanes of the vector regions, 32 of the 128 codes of
+a K/V line and one of the four banks of a code slice.
 
-Both nrm and rnd stay above 40,000 cells. In ``sn_rnd`` most of the size is
-shared by the lanes (the tag pipelines and FIFOs of the three stages, the alpha
-table in flops and the reciprocal loop of the divider), and two lanes gave
-61,265 cells. ``sn_nrm`` was kept at two lanes so that its sum of squares keeps
-a real adder. All three figures are from the synthesis of this tree's RTL.
+Three units stay above 40,000 cells. Most of ``sn_rnd`` is shared by the lanes
+(the tag pipelines and FIFOs of its three stages, the alpha table in flops and
+the reciprocal loop of the divider), and two lanes gave 61,265 cells.
+``sn_nrm`` keeps two lanes so that its sum of squares keeps a real adder. In
+``sn_spm`` the eight K/V banks and their write buffers, the code slot maxima,
+the spill's output FIFO and the wide K/V and code read responses do not scale
+with the lanes.
+
+The reduced build is not the product in every path. Where lanes meet in a
+tree (the sum of squares and maxima of ``sn_nrm``, the head maximum of
+``sn_rnd_quant``, the second adder level of the head dot with 8 of its 16
+MACs), the stages stay but the nodes fed only by removed lanes fold away.
+The wide selects shrink with the lanes as well: the 64:1 drain mux of
+``sn_tmx``, the 16:1 select in front of the divider numerator of ``sn_att``
+and the word shift of the ``sn_dma`` realigner. No simulation runs with a
+layout parameter below its product value.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each layout ran alone, but beside simulations and other checks on the same
+machine, and took about an hour. Slack is in ps after detailed route at
+the 2,220 ps clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router DRC
+     - Result
+   * - csr
+     - 2,462
+     - +123.2
+     - +22.5
+     - +296.5
+     - +17.5
+     - 0
+     - Pass
+   * - cmd
+     - 16,107
+     - +214.0
+     - +27.5
+     - +687.9
+     - +40.0
+     - 0
+     - Pass
+   * - tmx
+     - 36,438 (synthesis)
+     - +37.0 after global route
+     - no violation after global route
+     - not reached
+     - not reached
+     - 1,125 left in the second iteration
+     - Detailed route killed for lack of memory at 14.4 GB
+
+In the earlier round cmd failed setup by 143 ps on ``dma_ctl.wr_idle`` to
+``op_spm.valid`` and dma by 296 ps on ``ctl.flush`` to its readies. Both
+paths are now registered, and cmd has passed since. The csr and cmd runs were
+made on earlier commits whose RTL of those units is the same as this tree's,
+and the tmx run on this tree's RTL of tmx. dma was started after tmx and
+stopped in global placement to leave memory for the test and proof runs. dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have not been
+laid out.
+
+Port paths
+~~~~~~~~~~
+
+``make pnr-ports`` (``UNIT=name`` for one unit) checks the unit boundaries for
+combinational paths from an input port to an output port, which the unit SDC
+gives no time. It synthesizes the unit with the stock synth step, then
+``syn/pnr/ports.tcl`` loads the netlist in OpenSTA with the WC libraries, the
+fakeram libraries and the unit SDC. For every input port except ``clk`` and
+``rst_n`` it finds the worst path to each output port, with the bits of a bus
+folded into one row, and writes the pairs with their delay and the budget the
+SDC leaves them, worst first, to ``build/pnr/ports_<unit>.rpt``. The check
+fails on a pair that ``syn/pnr/port_paths.txt`` does not list, on one whose
+listed budget is not the SDC's, on one with negative slack, and on a unit that
+the synth step cannot read.
+
+At the layout sizes every unit passes, and only ``sn_csr`` has pairs. It
+answers APB without wait states, so ``prdata`` and ``pslverr`` are decoded
+from the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
+``sn_cmd``. These pairs are listed with the time left between the APB and
+unit budgets (888 ps and 444 ps). Every other pair found on earlier trees is
+now registered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pairs
+     - Change
+   * - cmd
+     - ``dma_ctl.wr_idle`` to ``op_spm.valid``
+     - The write idle is taken through a flop
+   * - dma
+     - ``ctl.flush`` to the client readies, and nine write requests to other
+       clients' readies
+     - The readies ignore ``flush``, and the write arbiter works on the
+       requests of the previous cycle
+   * - spm
+     - 70 pairs from a client's ``valid`` and ``region`` to the ``ready`` of
+       the same or another client, up to 339 ps
+     - Every client ``ready`` comes from one flop, and a request that loses
+       its region waits in its port's hold register
+   * - nrm
+     - ``code_wr.ready`` and ``vec_wr.ready`` to ``vdiv.rsp_ready``
+     - The H and code writes leave through two-entry queues
+   * - ffn
+     - Six pairs from the residual beat to the X read request and back
+     - Beats enter through a two-entry input FIFO, which adds a cycle of
+       latency per matmul and keeps a beat per cycle
+   * - rnd
+     - ``req_first`` to ``req_ready`` of the divider
+     - The divider derives the first flag from the previous beat's last flag,
+       and a bound assertion checks that it matches the client's flag
+
+The scratchpad change keeps requests in handshake order per region, so a
+write is still seen by any read taken in a later cycle, and with no
+contention a stream still moves a beat per cycle with the same 3-cycle read
+latency. ``job_cycles`` of ``syn_stress``, ``ref_lat150``, ``syn_bp_lat150``,
+``ref_c32_slide_kv`` and ``cut_t32`` came out exactly as before it. The spill
+proof sees requests after the hold stage, so one case is assumed rather than
+proved there: an F-store write taken in the same cycle as the spill and then
+held. ``sn_cmd`` never issues the two together.
+
+Netlist X check
+~~~~~~~~~~~~~~~
+
+``make pnr-xcheck XCHECK_UNIT=name`` writes a testbench for the unit's
+synthesized netlist (``syn/pnr/xcheck.py``), starts it from X in Icarus with
+the ASAP7 cell models, holds reset for 8 cycles and then checks for 32 cycles
+that every control output (a name ending in valid, ready, last, err, done,
+flush and the like) is known. At the layout sizes it passes for every unit
+of the table above.
+
+On its first runs it failed for att, spm, head, dma, wld, rnd and nrm, and
+each finding was fixed in the RTL. In ``sn_att`` the beat count and head
+index of the divider requests were loaded only when a request started, so
+``vdiv.req_last`` stayed unknown, and they are now reset with ``send_busy``.
+The other findings were flags from queues or registers without reset
+(``data_last`` and ``data_err`` of the read clients, ``m_axi_wlast``, the
+panel and tile last flags, the divider response last flags and
+``kv_wr.last``). They were ignored while their valid was low, and they are
+now gated with their valid so that no unknown value leaves a unit.
+
+Synthesized units in the top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-test`` runs a top-level test with one unit's synthesized netlist in
+place of its RTL, one unit at a time, and the rest of the cut build stays RTL.
+``GATE_UNIT`` lists the units to run (csr, cmd, dma and wld by default). For
+each unit the target runs the stock synth step with ``SN_SIZE=cut`` if its
+netlist is missing or stale, so the netlist is the unit exactly as the cut
+build of ``sn_top`` instantiates it. ``dv/gate/wrap.py`` then copies the
+netlist with its module renamed to ``sn_<unit>_gates`` and writes a wrapper
+named ``sn_<unit>`` with the unit's own parameters and interface ports. The
+wrapper connects each flat port of the netlist (``\ring.enable``, for example)
+to its interface member, and stops elaboration if ``sn_top`` passes a
+parameter value other than the one the netlist was synthesized with. A
+parameter that the flow did not set, such as a layout-only size, was
+synthesized at its RTL default, and the wrapper leaves it out. The
+ASAP7 RVT cell models of the platform are simulated as they are, including the
+sequential UDPs, which Verilator 5.052 accepts. The fakeram instances of the
+netlist run on the project's own macro models.
+
+The bound checkers of the unit and of its submodules are left out of that
+build, because the modules they bind to are no longer inside it. The
+checkers of every other unit and the testbench's bus checkers stay in.
+
+The test is ``gate_ref_p8`` from ``dv/gate/gate_tests.txt``. It runs the
+reference shape (L=5, D=128, F=336, H=4, V=192) on the cut build with a prompt
+of 8 tokens, 2 generated tokens, the K/V cache on and the memory model holding
+back 20% of address and write-data handshakes (``+bp_pct=20``). The
+testbench compares every logit, token and status block against the model's
+expected memory, as in the normal top-level tests. A build failure, a
+mismatch or the time-out (``GATE_TIMEOUT``, 7,200 s by default) fails the
+unit. Like ``make pnr``, the target is outside CI.
+
+``GATE_VFLAGS`` passes extra Verilator flags to the build. By default it sets
+the C++ optimization of the model to ``-O0``, because at the default ``-Os``
+the compiler took most of a build (651 of 698 s for cmd). The test then runs
+several times slower, and for the largest units run so far it takes longer
+than the build.
+
+The netlists of csr, cmd, dma, ffn and nrm were synthesized from the tree
+before this round's layout-size changes. The RTL of csr and cmd has not
+changed since, while dma, ffn and nrm have (layout-only parameters, their
+flags gated with valid, and the ffn and nrm queues). wld was run on this
+tree. On the earlier tree it failed the same way, with every logit of row 0
+wrong as well (index 0 is -3,916 expected and -619 written).
+
+The table gives the runs made, on a shared machine with a load of about
+20 on 8 cores, so the times are only a rough guide. Cells are the standard
+cells of the netlist, and the build time is Verilator's own wall time for
+the whole top. At ``-Os`` csr took 244 s to build and 7 s to run, and cmd
+698 s and 21 s. The test takes 67,776 cycles in every run that passed. The
+largest process of any build (ffn) peaked at 2.3 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (macros)
+     - Build
+     - Test run
+     - Result
+   * - csr
+     - 2,342
+     - 72 s
+     - 51 s
+     - Pass
+   * - cmd
+     - 15,502
+     - 126 s
+     - 118 s
+     - Pass
+   * - dma
+     - 49,093
+     - 428 s
+     - 512 s
+     - Pass
+   * - wld
+     - 46,794 (8)
+     - 181 s
+     - 404 s
+     - Fail. The first mismatch is token 8 of slot 0, 175 expected and 173
+       written
+   * - ffn
+     - 95,326 (4)
+     - 545 s
+     - 2,909 s
+     - Fail. The job never completes, and the testbench stops with no
+       interrupt after 231,988 cycles. Nothing of the job is written, so the
+       status block at ``00001030`` still holds the fill pattern
+   * - nrm
+     - 103,334
+     - 693 s
+     - over 42 min
+     - No result. The run was stopped before it ended
+
+The same case passes on the RTL cut build. With the wld netlist in charge it
+also fails with ``+verilator+seed+2`` and with every flop started at zero
+(``+verilator+rand+reset+0``), each time with other wrong values, so the
+result depends on the initial state of the netlist. ``dv/gate/wrap.py
+--shadow`` was written to find the divergence. It keeps the RTL of the unit
+in charge and runs the netlist beside it on the same inputs, comparing each
+output at the falling edge once it has agreed with the RTL. In that run the
+test passes, and the only outputs reported are ``dma_rd.req_addr`` and
+``dma_rd.req_words`` at 6,462 ns, where both sides hold values that look
+unreset (an RTL address of ``03615db2``). No other output, ``tile.trits`` and
+``tbl.data`` among them, differed from the RTL after first agreeing with it.
+A logic difference in the netlist therefore does not explain the
+failure, and we suspect an ordering effect between the cell models and the
+RTL around the unit when the netlist drives them. A wrapper that passed
+every port but the clock through a 100 ps delay, as a clock-to-output time
+would, made the wld run hang instead (no interrupt after 231,988 cycles), so
+that wrapper was not kept. The cause has not been found.
+
+To check that a run really goes through the netlist, one cell of a copy of
+the csr netlist was changed by hand (the AO21 that drives the flop of
+``ring.tail`` bit 0 became an OA21). The test then failed with no interrupt
+after 231,988 cycles and a wrong status block.
+
+The flow synthesis of head and rope finished too late for a gate run, rnd
+never got a synthesis slot on the shared machine, and spm, att and tmx were
+not tried.

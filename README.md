@@ -102,9 +102,9 @@ make lint test elab
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 | `make accept` | The customer's acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
 | `make synth` | ASAP7 synthesis of the full build through OpenROAD-flow-scripts, with each unit mapped on its own, and post-synthesis timing at the slow corner (`SYN_BUILD=cut` for the cut build; outside CI, see Known issues) |
-| `make pnr` | The stock OpenROAD flow unit by unit on the cut build, from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
+| `make pnr` | The stock OpenROAD flow unit by unit at the layout sizes (the cut build, with fewer lanes, rows or heads for the units past 40,000 cells), from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
 | `make pnr-ports` | The synthesized unit (`UNIT=name`) timed in OpenSTA for paths from an input port to an output port, failing on any path missing from `syn/pnr/port_paths.txt` or slower than its budget (outside CI) |
-| `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset |
+| `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset (outside CI) |
 | `make gate-test` | The short reference-shape top-level test of `dv/gate/gate_tests.txt` on the cut build, with one unit's synthesized netlist in place of its RTL, for each unit of `GATE_UNIT` in turn (csr, cmd, dma and wld by default; outside CI) |
 
 `.ci/run` installs what is missing, then runs `make lint test elab`,
@@ -115,11 +115,11 @@ make lint test elab
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (266 tests), with write strobes and K/V records also checked | `make test` (the list was run in four parts with `run_top.py -j 2`) |
-| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes pass in the last whole run, and `acc_max_score_c64`, added since, passes on its own. `acc_max_score_c256` has not run (see Known issues) | `make accept` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (266 tests), with write strobes and K/V records also checked | `make test` |
+| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on the tree before this round's RTL changes (the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues), and `acc_max_score_c64` passed on its own on that tree. `make accept` has not been run on this tree, and `acc_max_score_c256` has never run (see Known issues) | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
-| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,184,944 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
-| The same at a window of 9 | at most 1.25 | 1.07 (940,991 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
+| Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
+| The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
 | Abort to idle with the status written | 2,000 cycles | checked on every abort of the top-level list by `sn_cmd_abort_chk`; the largest time was not recorded on this tree | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
@@ -130,9 +130,9 @@ make lint test elab
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
-| Unit place and route, cut build, WC and BC corners | every unit routed with no DRC and no negative slack | csr passes (setup +123 ps, hold +17.5 ps); see Known issues for the rest | `make pnr UNIT=csr` |
+| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr and cmd pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other ten units were not laid out | `make pnr UNIT=name` |
 
-The `make perf` and `make accept` figures are from this tree's RTL. All but three of those runs had the spill ownership checker as it was before its read counter was widened. The two full-window decode runs and `acc_max_kv_slide` stopped there on a false failure of that checker at 64 rows of 16 heads, and they were run again after the fix with the RTL unchanged.
+The `make perf` figures are from this tree's RTL, in one run of all seven jobs. The cached decode step takes 73 cycles more than on the previous tree, at both windows, and prefill is unchanged. The `make accept` figures are from the previous tree.
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
@@ -141,17 +141,39 @@ at a window of 9. That is close to twelve attentions over 256 positions, which
 do not overlap the weight stream, but the split is inferred from the counters
 and was not measured on its own.
 
+## Place and route
+
+`make pnr UNIT=name` lays each unit out alone on ASAP7 at 2,220 ps, through
+the stock OpenROAD flow to detailed route. A unit past about 40,000 cells is
+laid out at the reduced size that `syn/pnr/config.mk` gives it (fewer lanes,
+rows or heads, the same depth per lane), as `doc/verification.rst` (Unit
+layout) describes. Slack is in ps after detailed route, and DRC counts the
+router's violations.
+
+| Unit | Size laid out | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| csr | cut build | 2,462 | +123.2 | +22.5 | +296.5 | +17.5 | 0 | `make pnr UNIT=csr` |
+| cmd | cut build (C 32, H 4, F 336, P_ROPE 32) | 16,107 | +214.0 | +27.5 | +687.9 | +40.0 | 0 | `make pnr UNIT=cmd` |
+| tmx | 3 of 64 tile rows | 36,438 (synthesis) | +37.0 after global route | no violation after global route | not reached | not reached | not finished | `make pnr UNIT=tmx` |
+
+The csr and cmd runs were made on earlier commits whose RTL of those units is
+the same as this tree's, and the tmx run on this tree's RTL of tmx. The tmx
+detailed route was stopped by the machine's out-of-memory kill at 14.4 GB in
+its second iteration, with 1,125 router violations left, while other checks
+ran beside it. That was its first attempt. dma, wld, att, ffn, head,
+head_sample, rope, rnd, nrm and spm have not been laid out (see Known issues).
+
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Clock after layout | The 450 MHz figures are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. Timing after placement and routing exists only for csr |
-| Place and route | `make pnr` passes for csr only. The two port-to-port paths that failed cmd and dma at unit level are now registered (`sn_cmd_layer` takes `wr_idle` through a flop, and `sn_dma` keeps `flush` off the client readies and arbitrates write requests of the previous cycle), but cmd and dma were not laid out again. A wld run on the earlier tree was stopped in global route with -968 ps of setup slack at `dma_rd.req_addr`, before its operation handshake was registered. rope, ffn, nrm, rnd, tmx, att, head and spm were not run |
-| Unit sizes for layout | Synthesized alone in the cut build (the synthesis step of `make pnr-ports`), csr has 2,342 cells, cmd 15,570, dma 49,484, wld 47,296, nrm 90,340, ffn 95,330, head 97,844 and spm 497,061. rope, rnd, att and tmx were not counted. Every unit but csr and cmd is past 40,000 cells, so its layout needs the reduced sizes of a layout-only build. spm has them (`SN_LAYOUT_spm` in `syn/pnr/config.mk`) and synthesizes at that size to 54,943 cells, 8,053 flops and 16 macros, still above 40,000 cells. It has not been laid out |
-| Cut build larger than the full build | `make synth` counted 3.06 million cells in the cut build against 2.69 million in the full one, because the RAM wrapper mapped only arrays over 4,096 bits to macros. The wrapper now decides by the array's size in the full build, which cuts the wrapper's flop bits of the cut build from 99,540 to 15,572 (19,584 in the full build, unchanged) and raises its macros from 49 to 89. These are counts of the elaborated arrays. The cut build has not been synthesized again |
-| Port paths | `make pnr-ports` passed for csr, cmd, dma, wld, nrm, ffn and head on the tree before the one-beat epilogue change. spm passes at its layout size, with no pair left after its client readies were registered. rope and rnd could not be read by the flow before that change and were not run after it, and att and tmx were not run. The budgets listed for nrm and ffn (222 ps) are a tenth of the cycle and were not taken from the timing of `sn_top` |
-| Netlist checks | Only the csr netlist and the spm netlist at its layout size have been through `make pnr-xcheck`. No synthesized netlist has run a top-level test |
+| Clock after layout | The 450 MHz figures of the whole engine are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. After layout, csr and cmd meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
+| Place and route | `make pnr` passes for csr and cmd. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out in this round. Each layout took about an hour on the shared machine and only one runs at a time. rnd (43,787 cells), nrm (44,399) and spm (54,943) stay above 40,000 cells at their layout sizes |
+| Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
+| Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper now maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` has not been run again on either build, so the per-unit cells and flops of both builds are not recorded on this tree |
+| Netlist checks | `make pnr-xcheck` passes for all 13 units at their layout sizes. `make gate-test` ran one reference-shape test (`gate_ref_p8`) with one unit's netlist in place of its RTL for csr, cmd and dma, and each passed, with the netlists of the tree before this round's layout-size and X-check changes to dma. With the wld netlist of this tree the test fails (token 8 of slot 0 is 173 where 175 is expected), and with the ffn netlist of the earlier tree the job never completed. The cause is not found. In shadow mode the wld netlist's outputs agree with its RTL, so we suspect an ordering effect between the cell models and the RTL around them. nrm, head, head_sample, rope, rnd, spm, att and tmx have not run in the top-level test |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window, about 80M cycles) is in the list but has not run, because at the 9,800 cycles a second measured on the loaded machine it needs about 2.3 hours. Scoring with the maximum image ran at C = 64 (`acc_max_score_c64`, windows ending at 64 and 80, passed) and C = 16 |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
+| Top-level gaps | No top-level test writes a W1C bit in the cycle a new `IRQ_STATUS` bit or error is set (only the csr unit test does), checks the exact values of `CNT_CYCLES`, `CNT_BITLINEAR` and `CNT_BUSY` or their high words, reaches 16 outstanding reads, or scores with P = 65,535 |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
