@@ -1257,7 +1257,8 @@ In the earlier round cmd failed setup by 143 ps on ``dma_ctl.wr_idle`` to
 paths are now registered, and cmd has passed since. The csr and cmd runs were
 made on earlier commits whose RTL of those units is the same as this tree's,
 and the tmx run on this tree's RTL of tmx. dma was started after tmx and
-stopped in global placement to leave memory for the test and proof runs. dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have not been
+stopped in global placement to leave memory for the test and proof runs.
+dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have not been
 laid out.
 
 Port paths
