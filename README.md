@@ -175,5 +175,6 @@ head_sample, rope, rnd, nrm and spm have not been laid out (see Known issues).
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window, about 80M cycles) is in the list but has not run, because at the 9,800 cycles a second measured on the loaded machine it needs about 2.3 hours. Scoring with the maximum image ran at C = 64 (`acc_max_score_c64`, windows ending at 64 and 80, passed) and C = 16 |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
+| Spill proof assumption | Since the scratchpad holds a request that loses its region, the spill proof of `make formal` sees requests after the hold stage, and one case is assumed rather than proved: an F-store write taken in the same cycle as the spill and then held. `sn_cmd` never issues the two together, and in simulation `sn_spm_chk` asserts that no F-store write is offered while a spill is open, but the proof does not cover it |
 | Top-level gaps | No top-level test writes a W1C bit in the cycle a new `IRQ_STATUS` bit or error is set (only the csr unit test does), checks the exact values of `CNT_CYCLES`, `CNT_BITLINEAR` and `CNT_BUSY` or their high words, reaches 16 outstanding reads, or scores with P = 65,535 |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
