@@ -123,8 +123,8 @@ make lint test elab
 | Abort to idle with the status written | 2,000 cycles | checked on every abort of the top-level list by `sn_cmd_abort_chk`; the largest time was not recorded on this tree | `make test` (`abort_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines covered by the top-level list and unit tests | 90% | 98.1% of 3,666, no exclusions | `make coverage` |
-| RTL branches covered | 90% | 96.4% of 1,818, no exclusions | `make coverage` |
+| RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,788, no exclusions | `make coverage` |
+| RTL branches covered | 90% | 95.9% of 1,848, no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 23 of 23 | `make coverage` |
 | Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 17 of 17 deliberate test bugs fail their task | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
