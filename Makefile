@@ -93,20 +93,25 @@ accept:
 # latch, combinational loop, undriven or multiply driven net. Each build is
 # read twice, flattened and then with the flags of the synthesis flow. The
 # second read keeps the hierarchy, and slang has failed there on code that
-# the flattened read took.
+# the flattened read took. A read peaks near 7.5 GB, so two run at a time.
 SYN_READ := -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions
+ELAB_JOBS ?= 2
+ELAB_READS := full cut full_keep cut_keep
+ELAB_FLAGS_full :=
+ELAB_FLAGS_cut := $(addprefix -G ,$(CUT_PARAMS))
+ELAB_FLAGS_full_keep := $(SYN_READ)
+ELAB_FLAGS_cut_keep := $(SYN_READ) $(addprefix -G ,$(CUT_PARAMS))
+
+.PHONY: $(addprefix elab-,$(ELAB_READS))
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "read_slang --top sn_top $(BLACKBOX) -f $(MODEL_F) -f $(RTL_F); \
-	  tee -o $(BUILD)/elab/full.rpt script syn/elab.ys"
-	$(YOSYS) -q -l $(BUILD)/elab/cut.log -p "read_slang --top sn_top $(BLACKBOX) -f $(MODEL_F) -f $(RTL_F) \
-	  $(addprefix -G ,$(CUT_PARAMS)); tee -o $(BUILD)/elab/cut.rpt script syn/elab.ys"
-	$(YOSYS) -q -l $(BUILD)/elab/full_keep.log -p "read_slang $(SYN_READ) --top sn_top $(BLACKBOX) \
-	  -f $(MODEL_F) -f $(RTL_F); tee -o $(BUILD)/elab/full_keep.rpt script syn/elab.ys"
-	$(YOSYS) -q -l $(BUILD)/elab/cut_keep.log -p "read_slang $(SYN_READ) --top sn_top $(BLACKBOX) \
-	  -f $(MODEL_F) -f $(RTL_F) $(addprefix -G ,$(CUT_PARAMS)); \
-	  tee -o $(BUILD)/elab/cut_keep.rpt script syn/elab.ys"
+	@$(MAKE) --no-print-directory -j $(ELAB_JOBS) $(addprefix elab-,$(ELAB_READS))
+
+$(addprefix elab-,$(ELAB_READS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang $(ELAB_FLAGS_$*) --top sn_top $(BLACKBOX) \
+	  -f $(MODEL_F) -f $(RTL_F); tee -o $(BUILD)/elab/$*.rpt script syn/elab.ys"
 
 clean:
 	rm -rf $(BUILD)
