@@ -117,7 +117,8 @@ deltas past 1024, and makes every argmax a tie.
      - Expected memory after the run, with a byte mask: every logit row, every
        token, every status block and the guard line after each buffer
    * - ``meta.txt``
-     - Shape, mode and bounds for the testbench log
+     - Shape, mode and bounds for the testbench log, and the expected
+       ``CNT_BUSY`` when every job ends OK or with BAD_DESCRIPTOR
    * - ``results.txt``
      - One line per job with its buffers and the lowest and highest
        ``GENERATED`` and ``SCORED`` the model allows
@@ -261,6 +262,85 @@ in the README and does not fail the run. The two ``tb_stub`` entries run the
 testbench against a small behavioural stand-in for ``sn_top``
 (``dv/tb/tb_stub_engine.sv``). They check the testbench's own memory model,
 error injection and reset handling, not the design.
+
+Interrupt races, counters and outstanding reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``RACE register data address offset`` line of ``apb.txt`` writes ``data`` to
+the register so that the write is taken exactly ``offset`` cycles after the AW
+handshake of the burst at ``address``, the status block of the job just
+started. The program enables only the raced bit onto ``irq``, so the rise of
+``irq`` tells the testbench in which cycle the engine set the bit. The
+specification does not say whether ``irq`` is a flop after ``IRQ_STATUS`` or
+follows it directly, so we take that lag (0 or 1 cycle) from the races in
+which ``irq`` was already high when the write was taken, and all of them must
+agree. A bit set before the write edge must be cleared, and one set at or
+after it must stay set. A test fails unless at least one of its races falls
+on the edge that set the bit, so a sweep that misses it cannot pass. If the
+write wins in that cycle, the job completes with ``irq`` never raised, which
+fails too.
+
+With ``+counter_check`` the testbench reads the counters at the end and
+checks three of them. ``CNT_CYCLES`` must lie between two bounds taken at the
+ports. The lower bound adds up, for every job, the cycles from the first one
+with its descriptor request on AR to the one with its status write response,
+because the job is in progress in all of them. The upper bound adds up the
+cycles from each doorbell write to the first ``STATUS`` read that returns
+idle, so these tests start every job with a doorbell and poll ``STATUS``
+after the interrupt. ``CNT_BUSY`` must equal ``busy_cycles`` of ``meta.txt``,
+which ``gen_case.py`` counts from the invocations of the jobs and the array
+of the microarchitecture. Each window row of an invocation, or the last row
+alone in a cached decode, meets every 64x32 tile of every layer once, which
+is 4 ceil(D/64) H + ceil(F/32) H + ceil(D/64) ceil(F/32) cycles per layer
+because a gate and up panel holds 32 rows of each. ``CNT_BITLINEAR`` is only
+checked to lie between ``CNT_BUSY`` and ``CNT_CYCLES``.
+
+``tb_axi_chk`` fails a test with more than 16 read bursts between the AR
+handshake and the last R beat, and records the largest number seen
+(``max_reads_open`` in the log). ``+min_reads_open=N`` fails a test that
+never reaches N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+     - Checks
+   * - ``irq_race_done``
+     - 12 greedy jobs at L=1, H=1, F=16, V=64, C=2, one doorbell each
+     - ``DONE`` written 2 to 13 cycles after the status AW of each job. In the
+       last run the bit was set in the write cycle at offset 6, and ``irq``
+       followed the register with no lag
+   * - ``irq_race_error``
+     - 12 BAD_DESCRIPTOR jobs, one doorbell each
+     - The same for ``ERROR``, with the set at offset 6, and the error log
+       still holding slot 0 at the end
+   * - ``cnt_score_ref``
+     - One scoring window of 19 rows at the reference shape
+     - The counters, with ``CNT_BUSY`` of 9,310
+   * - ``cnt_greedy_kv_slide``
+     - Greedy at L=2, H=3, F=80, C=8 with the cache: a prefill of 3 rows,
+       five cached decodes and a slid window of 8, with 150 cycles of read
+       latency and backpressure
+     - The counters, with ``CNT_BUSY`` of 1,248
+   * - ``cnt_ring_modes``
+     - Sampled, scoring and greedy jobs at C of 8, 2 and 6, one doorbell each
+     - The counters over three jobs, with ``CNT_BUSY`` of 1,120
+   * - ``axi_reads_16``
+     - Greedy at the reference shape with 150 cycles of read latency
+     - 16 read bursts outstanding at some point, never 17
+   * - ``score_p65535``
+     - Scoring with P = 65,535 at L=1, H=1, F=16, V=64, C=4, token 9 set to 64
+     - BAD_TOKEN with detail 9 in the fourth window, ``SCORED`` of 8 and the
+       logits of the first three windows
+
+In the last run the ``CNT_CYCLES`` bounds were 8 cycles apart for one job
+(111,515 to 111,523 in ``cnt_score_ref``) and 30 apart for the three jobs of
+``cnt_ring_modes``, so an error of a few cycles at the start or end of a job
+can pass. The high words of the counters stay zero in these tests, since
+none gets near 2^32 cycles or bytes. ``score_p65535`` reaches neither the
+last window nor a row index above 7, because scoring all 65,534 rows would
+take millions of cycles.
 
 Unit testbenches
 ----------------

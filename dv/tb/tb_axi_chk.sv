@@ -40,7 +40,8 @@ module tb_axi_chk (
     input logic         rvalid,
     input logic         rready,
 
-    output int unsigned errors
+    output int unsigned errors,
+    output int unsigned reads_peak
 );
 
   localparam int MAX_READS = 16;
@@ -52,6 +53,7 @@ module tb_axi_chk (
   int unsigned write_beat = 0;
 
   initial errors = 0;
+  initial reads_peak = 0;
 
   function automatic void flag(string message);
     errors++;
@@ -163,6 +165,7 @@ module tb_axi_chk (
 
       if (arvalid && arready) reads_open++;
       if (rvalid && rready && rlast) reads_open--;
+      if (reads_open > reads_peak) reads_peak = reads_open;
       if (reads_open > MAX_READS)
         flag($sformatf("%0d read bursts outstanding, at most %0d allowed", reads_open, MAX_READS));
 

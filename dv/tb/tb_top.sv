@@ -35,6 +35,8 @@ module tb_top
   localparam int APB_TIMEOUT = 64;
   localparam int MISMATCH_PRINTS = 50;
   localparam realtime SETTLE = 0.5ns;
+  localparam longint unsigned RACE_WAIT = 2_000_000;
+  localparam int RACE_SETTLE = 256;
 
   // clock and reset
 
@@ -178,6 +180,7 @@ module tb_top
 
   int unsigned axi_errors;
   int unsigned apb_errors;
+  int unsigned reads_peak;
 
   tb_axi_chk axi_check (
       .clk(clk),
@@ -213,7 +216,8 @@ module tb_top
       .rlast(rlast),
       .rvalid(rvalid),
       .rready(rready),
-      .errors(axi_errors)
+      .errors(axi_errors),
+      .reads_peak(reads_peak)
   );
 
   tb_apb_chk apb_check (
@@ -250,6 +254,10 @@ module tb_top
   logic [2:0] pprot_value = '0;
   logic [31:0] aw_watch = '0;
   bit aw_watch_hit = 1'b0;
+  longint unsigned aw_watch_cycle = 0;
+  int unsigned min_reads_open = 0;
+  bit counter_check = 1'b0;
+  longint busy_expected = -1;
 
   function automatic void fail(string reason);
     if (failure == "") failure = reason;
@@ -295,6 +303,8 @@ module tb_top
         text, fd
     ) > 0) begin
       if (text.len() >= 10 && text.substr(0, 9) == "counters=1") read_counters = 1'b1;
+      if (text.len() > 12 && text.substr(0, 11) == "busy_cycles=")
+        busy_expected = longint'(decimal_value(text.substr(12, text.len() - 1)));
     end
     $fclose(fd);
   endfunction
@@ -335,6 +345,11 @@ module tb_top
     read_data = prdata;
     error = pslverr;
     ok = 1'b1;
+    if (!write && !error && address == REG_STATUS && read_data[1:0] == 2'b00 && doorbell_edge >= 0)
+    begin
+      job_cycles_high += cycle - longint'(doorbell_edge);
+      doorbell_edge = -1;
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -444,7 +459,67 @@ module tb_top
     write_mark = memory.bytes_written;
   endtask
 
-  always @(posedge clk) if (rst_n && awvalid && awready && awaddr == aw_watch) aw_watch_hit = 1'b1;
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && awaddr == aw_watch) begin
+      aw_watch_hit   = 1'b1;
+      aw_watch_cycle = cycle;
+    end
+  end
+
+  // CNT_CYCLES bracket
+
+  // Cycles are numbered by their closing clock edge. A job is certainly in
+  // progress from the edge that first sees its descriptor request on AR to the
+  // edge of its status write response. It can be in progress only after the
+  // edge of a doorbell write and before the edge of a STATUS read that returns
+  // idle, so jobs must start from a doorbell.
+  longint unsigned job_cycles_low = 0;
+  longint unsigned job_cycles_high = 0;
+  longint descriptor_request = -1;
+  longint doorbell_edge = -1;
+
+  function automatic bit descriptor_address(logic [31:0] address);
+    longint offset = longint'(address) - longint'(ring_base);
+    return offset >= 0 && offset < 64 * longint'(ring_size) && offset % 64 < 48;
+  endfunction
+
+  function automatic void clear_bracket();
+    job_cycles_low = 0;
+    job_cycles_high = 0;
+    descriptor_request = -1;
+    doorbell_edge = -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) clear_bracket();
+    else if (arvalid && descriptor_request < 0 && descriptor_address(araddr))
+      descriptor_request = longint'(cycle);
+  end
+
+  // IRQ_STATUS clear against a setting event
+
+  // A RACE line writes IRQ_STATUS in a chosen cycle after the status write of
+  // a job, with only the raced bit enabled onto irq. Whether irq is a flop
+  // after the register or follows it directly is not specified, so its lag
+  // (0 or 1 cycle) is taken from the races where the bit was already set.
+  typedef struct {
+    longint write_edge;
+    longint first_high;
+    longint last_high;
+    bit kept;
+  } race_t;
+
+  race_t races[$];
+  bit race_watch = 1'b0;
+  longint race_first = -1;
+  longint race_last = -1;
+
+  always @(posedge clk) begin
+    if (race_watch && irq) begin
+      if (race_first < 0) race_first = longint'(cycle);
+      race_last = longint'(cycle);
+    end
+  end
 
   // host program
 
@@ -501,12 +576,16 @@ module tb_top
                 address[11:0],
                 data
             );
-          if (address[11:0] == REG_RING_TAIL) doorbell_cycle = cycle;
+          if (address[11:0] == REG_RING_TAIL) begin
+            doorbell_cycle = cycle;
+            if (doorbell_edge < 0) doorbell_edge = longint'(cycle) - 1;
+          end
           if (address[11:0] == REG_RING_BASE) ring_base = {data[31:6], 6'h0};
           if (address[11:0] == REG_RING_SIZE) ring_size = data[15:0];
           if (address[11:0] == REG_CTRL && data[2]) begin
             read_mark  = memory.bytes_read;
             write_mark = memory.bytes_written;
+            clear_bracket();
           end
         end
       end
@@ -649,6 +728,63 @@ module tb_top
 
       "DELAY": begin
         wait_cycles(int'(limit));
+      end
+
+      "RACE": begin
+        race_t race;
+        longint unsigned offset;
+        logic [31:0] status_address;
+        if (fields != 5) begin
+          fail($sformatf("%s: expected RACE register data status_address offset", where));
+          ok = 1'b0;
+          return;
+        end
+        status_address = 32'(hex_value(words[3]));
+        offset = decimal_value(words[4]);
+        if (offset < 2) begin
+          fail($sformatf("%s: the write needs two cycles after the status write", where));
+          ok = 1'b0;
+          return;
+        end
+
+        race_first = -1;
+        race_last = -1;
+        race_watch = 1'b1;
+        aw_watch = status_address;
+        aw_watch_hit = 1'b0;
+        for (longint unsigned waited = 0; !aw_watch_hit; waited++) begin
+          @(negedge clk);
+          if (abort_program) return;
+          if (waited >= RACE_WAIT) begin
+            fail($sformatf("%s: no status write after %0d cycles", where, RACE_WAIT));
+            ok = 1'b0;
+            return;
+          end
+        end
+
+        // setup phase in the cycle before the write edge
+        race.write_edge = longint'(aw_watch_cycle + offset);
+        while (longint'(cycle) < race.write_edge - 1) @(negedge clk);
+        apb_access(1'b1, address[11:0], data, 4'hF, value, error, done);
+        if (!done || error || longint'(cycle) != race.write_edge + 1) begin
+          fail($sformatf("%s: write not taken at edge %0d", where, race.write_edge));
+          ok = 1'b0;
+          return;
+        end
+
+        wait_cycles(RACE_SETTLE);
+        race_watch = 1'b0;
+        apb_read(REG_IRQ_STATUS, value, done);
+        if (!done) begin
+          ok = 1'b0;
+          return;
+        end
+        race.first_high = race_first;
+        race.last_high = race_last;
+        race.kept = (value & data) != 0;
+        races.push_back(race);
+        $display("[tb] race: write at edge %0d, irq high from %0d to %0d, bit %0s",
+                 race.write_edge, race.first_high, race.last_high, race.kept ? "kept" : "cleared");
       end
 
       default: begin
@@ -1052,6 +1188,10 @@ module tb_top
       if (bvalid && bready && writes_waiting.size() != 0) begin
         burst = writes_waiting.pop_front();
         if (!burst.status) data_writes_open--;
+        if (burst.status && descriptor_request >= 0) begin
+          job_cycles_low += cycle - descriptor_request + 1;
+          descriptor_request = -1;
+        end
         if (log_writes)
           $display(
               "[tb] cycle %0d (doorbell +%0d): write response %0d for %08h",
@@ -1264,7 +1404,91 @@ module tb_top
     if (written == 0) fail("no K/V record line was written");
   endfunction
 
+  // IRQ_STATUS races
+
+  // A bit set at edge S shows on irq from edge S + 1 + lag. A write at edge E
+  // after S clears it, and one at or before S must leave it set. At least one
+  // race has to fall on S itself.
+  function automatic void check_races();
+    longint lag = -1;
+    int collisions = 0;
+    foreach (races[i]) begin
+      if (races[i].first_high < 0) begin
+        fail($sformatf(
+             "race at edge %0d: irq never rose, bit %0s",
+             races[i].write_edge,
+             races[i].kept ? "kept" : "cleared"
+             ));
+        return;
+      end
+      if (races[i].first_high > races[i].write_edge) continue;
+      if (lag >= 0 && races[i].last_high - races[i].write_edge != lag) begin
+        fail($sformatf(
+             "race at edge %0d: irq fell %0d edges after the write, earlier %0d",
+             races[i].write_edge,
+             races[i].last_high - races[i].write_edge,
+             lag
+             ));
+        return;
+      end
+      lag = races[i].last_high - races[i].write_edge;
+    end
+    if (lag < 0) begin
+      fail("no race wrote after its bit was set, so the lag of irq is unknown");
+      return;
+    end
+    if (lag > 1) begin
+      fail($sformatf("irq fell %0d edges after the clearing write", lag));
+      return;
+    end
+
+    foreach (races[i]) begin
+      longint set_edge = races[i].first_high - 1 - lag;
+      bit expect_kept = set_edge >= races[i].write_edge;
+      if (set_edge == races[i].write_edge) collisions++;
+      if (!expect_kept && races[i].kept == expect_kept &&
+          races[i].last_high != races[i].write_edge + lag)
+        fail($sformatf(
+             "race at edge %0d: irq high until edge %0d, not cleared by the write",
+             races[i].write_edge,
+             races[i].last_high
+             ));
+      if (races[i].kept != expect_kept)
+        fail($sformatf(
+             "race at edge %0d: bit set at edge %0d (irq lag %0d) and %0s, expected %0s",
+             races[i].write_edge,
+             set_edge,
+             lag,
+             races[i].kept ? "kept" : "cleared",
+             expect_kept ? "kept" : "cleared"
+             ));
+    end
+    $display("METRIC irq_lag=%0d", lag);
+    $display("METRIC race_collisions=%0d", collisions);
+    if (collisions == 0) fail("no race wrote in the cycle its bit was set");
+  endfunction
+
   // end of test
+
+  // CNT_CYCLES inside the bracket taken at the ports, CNT_BUSY equal to the
+  // case's count of tile and row slice products, and CNT_BITLINEAR between them
+  function automatic void check_counters(longint unsigned cycles, longint unsigned bitlinear,
+                                         longint unsigned busy);
+    $display("METRIC cnt_cycles_low=%0d", job_cycles_low);
+    $display("METRIC cnt_cycles_high=%0d", job_cycles_high);
+    if (doorbell_edge >= 0) fail("no STATUS read returned idle after the last doorbell");
+    if (descriptor_request >= 0) fail("a descriptor request has no status write response");
+    if (job_cycles_low == 0) fail("no job ran since the counters were cleared");
+    if (cycles < job_cycles_low || cycles > job_cycles_high)
+      fail($sformatf(
+           "CNT_CYCLES %0d, the ports give %0d to %0d", cycles, job_cycles_low, job_cycles_high));
+    if (busy_expected < 0) fail("meta.txt gives no busy_cycles");
+    else if (busy != longint'(busy_expected))
+      fail($sformatf("CNT_BUSY %0d, the case gives %0d", busy, busy_expected));
+    if (bitlinear < busy || bitlinear > cycles)
+      fail($sformatf(
+           "CNT_BITLINEAR %0d outside CNT_BUSY %0d to CNT_CYCLES %0d", bitlinear, busy, cycles));
+  endfunction
 
   task automatic read_counter_registers();
     string names[5] = '{"cnt_cycles", "cnt_bitlinear", "cnt_busy", "cnt_rd_bytes", "cnt_wr_bytes"};
@@ -1286,6 +1510,7 @@ module tb_top
     if (counts[4] != memory.bytes_written - write_mark)
       fail($sformatf(
            "CNT_WR_BYTES %0d, the memory saw %0d", counts[4], memory.bytes_written - write_mark));
+    if (counter_check) check_counters(counts[0], counts[1], counts[2]);
   endtask
 
   function automatic void finish_test(string reason);
@@ -1348,6 +1573,11 @@ module tb_top
     end
     if ($test$plusargs("counters")) read_counters = 1'b1;
     if ($test$plusargs("log_writes")) log_writes = 1'b1;
+    void'($value$plusargs("min_reads_open=%d", min_reads_open));
+    if ($test$plusargs("counter_check")) begin
+      counter_check = 1'b1;
+      read_counters = 1'b1;
+    end
     $display("[tb] case %s, build C=%0d H=%0d F=%0d P_ROPE=%0d", case_dir, C_CAP, H_CAP, F_CAP,
              P_ROPE_CAP);
 
@@ -1394,6 +1624,14 @@ module tb_top
              memory.outstanding_writes()
              ));
       if (read_counters) read_counter_registers();
+      if (races.size() != 0) check_races();
+      $display("METRIC max_reads_open=%0d", reads_peak);
+      if (reads_peak < min_reads_open)
+        fail($sformatf(
+             "at most %0d read bursts were outstanding, the test needs %0d",
+             reads_peak,
+             min_reads_open
+             ));
       if (max_rd_bytes != 0 && memory.bytes_read > max_rd_bytes)
         fail($sformatf("%0d bytes read, at most %0d expected", memory.bytes_read, max_rd_bytes));
       if (max_wr_bytes != 0 && memory.bytes_written > max_wr_bytes)

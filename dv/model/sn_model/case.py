@@ -412,6 +412,35 @@ def _estimate_cycles(shape, steps):
     return int(cycles)
 
 
+def _tile_products(shape):
+    """Array cycles of one row through one layer: 64x32 tiles of each matrix.
+
+    A panel holds up to 64 output rows, or 32 gate rows with the same 32 up
+    rows, and a tile covers 32 inputs of the panel.
+    """
+    slices = shape.D // 32
+    panels = -(-shape.D // 64)
+    pairs = -(-shape.F // 32)
+    return 4 * panels * slices + pairs * slices + panels * pairs
+
+
+def _busy_cycles(job):
+    """CNT_BUSY of an OK job: one cycle per tile and window row it runs.
+
+    A cached decode runs its last row alone, any other invocation every row
+    of its window.
+    """
+    d = job.descriptor
+    shape = d.shape
+    total = 0
+    for k, step in enumerate(job.result.steps):
+        n = step.end
+        cached = d.kv_en and d.mode != SCORING and k > 0 and n <= d.C
+        rows = 1 if cached else step.end - step.start
+        total += rows * shape.L * _tile_products(shape)
+    return total
+
+
 def _next_step(job):
     """The invocation a faulting job was running, as the model numbers them."""
     d = job.descriptor
@@ -841,6 +870,9 @@ def build_case(case, out_dir):
         "cycles_bound": cycles + (0 if case.abort_after is None
                                   else case.abort_after + case.abort_wait),
     }
+    if all(job.result.status.code in (OK, BAD_DESCRIPTOR) for job in placed):
+        meta["busy_cycles"] = sum(_busy_cycles(job) for job in placed
+                                  if job.result.status.code == OK)
     with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
         for key, value in meta.items():
             handle.write(f"{key}={value}\n")
