@@ -87,7 +87,8 @@ All ports are synchronous to ``clk``. There is one clock domain and one reset.
    * - ``irq``
      - out
      - 1
-     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+     - Level interrupt, high in every cycle in which ``IRQ_STATUS & IRQ_ENABLE``
+       is not zero
 
 AXI4 behaviour
 ~~~~~~~~~~~~~~
@@ -197,12 +198,12 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - ``CNT_CYCLES``
      - RO
      - 0
-     - Cycles with a job in progress, low and high words of a 48-bit count
+     - Cycles in which ``STATUS.BUSY`` is 1, low and high words of a 48-bit count
    * - 0x048, 0x04C
      - ``CNT_BITLINEAR``
      - RO
      - 0
-     - Cycles with a matmul open in the ternary array
+     - Cycles with at least one matmul open in the ternary array
    * - 0x050, 0x054
      - ``CNT_BUSY``
      - RO
@@ -219,9 +220,6 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - 0
      - Bytes of write data issued (16 per beat)
 
-The counters run from reset or ``CNT_CLEAR`` and are meant to be read while
-the engine is idle. A read of the low word does not freeze the high word.
-
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -231,8 +229,10 @@ Register access rules
 - A ``RING_TAIL`` write whose bits 15:0 are not below ``RING_SIZE`` is ignored
   and returns PSLVERR. Bits 31:16 of the written value are ignored. The doorbell can be written at any time, including while a
   job runs. The engine compares head and tail again after every job.
-- The engine takes slot ``RING_HEAD`` whenever ``ENABLE`` is 1, no job is in
-  progress and ``RING_HEAD`` differs from ``RING_TAIL``. After a job it sets
+- The engine takes slot ``RING_HEAD`` when ``ENABLE`` is 1, ``BUSY`` is 0 and
+  ``RING_HEAD`` differs from ``RING_TAIL``. It checks in every cycle with
+  ``BUSY`` at 0 except the first one after a job, on the register values of
+  that cycle, and ``BUSY`` reads 1 from the next cycle. After a job it sets
   ``RING_HEAD`` to ``(RING_HEAD + 1) mod RING_SIZE``.
 - Clearing ``ENABLE`` while a job runs lets that job finish. No further
   descriptor is fetched until ``ENABLE`` is set again.
@@ -240,8 +240,77 @@ Register access rules
   ``ABORT`` while idle only clears ``ENABLE``. An abort reaches idle, with the
   status block written and the interrupt raised, within 2,000 cycles when the
   memory answers within 150 cycles.
-- A write of ``IRQ_STATUS`` in the same cycle as an engine event that sets a bit
-  leaves the bit set. The same holds for ``ERR_CODE`` clear against a new error.
+
+Completion
+~~~~~~~~~~
+
+A job's completion takes effect at the end of its last ``BUSY`` cycle. In the
+next cycle ``BUSY`` reads 0, ``RING_HEAD`` has advanced, the job's
+``IRQ_STATUS`` bits are set and, if the log was empty, ``ERR_CODE``,
+``ERR_DETAIL`` and ``ERR_SLOT`` hold the job's error. All of them change on
+the same clock edge. ``irq`` is decoded from ``IRQ_STATUS`` and
+``IRQ_ENABLE`` without a register, so it rises in that same cycle when the
+bit is enabled, and a write to either register in access cycle t changes
+``irq`` from cycle t + 1.
+
+A write-1-to-clear of ``IRQ_STATUS`` or a clear of the error log whose access
+cycle is the job's last ``BUSY`` cycle, the cycle before ``irq`` rises, leaves
+the new bit set and the new error in the log. The same write one cycle later
+clears them.
+
+Counters
+~~~~~~~~
+
+Each counter is 48 bits wide and wraps to zero after 2^48 - 1. The low word
+holds bits 31:0, the high word holds bits 47:32 in its bits 15:0, and bits
+31:16 of the high word read zero. The counters run from reset or
+``CNT_CLEAR`` and are meant to be read while the engine is idle, because a
+read of the low word does not freeze the high word. ``CNT_CYCLES``,
+``CNT_BITLINEAR`` and ``CNT_BUSY`` add the events of a cycle at the end of that
+cycle, and the byte counters add an R or W beat at the end of the cycle after
+its handshake. A ``CNT_CLEAR`` write zeroes every counter at the end of its
+access cycle, and whatever a counter would have added at that edge is lost.
+Note that the same write sets ``ENABLE`` from bit 0, so a host that clears
+the counters while the ring runs must write bit 0 as 1.
+
+``CNT_CYCLES`` counts the cycles in which a read of ``STATUS`` would return
+``BUSY`` at 1. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
+access cycle t gives ``BUSY`` from cycle t + 2, and the descriptor read raises
+``arvalid`` in cycle t + 5. The last ``BUSY`` cycle is the second after the
+handshake of the status write response when that response is OKAY, and the
+fourth when it is SLVERR or DECERR. For example, a job started by a doorbell
+in cycle 25 whose status write gets OKAY in cycle 111,544 adds 111,520. Two
+jobs in a row leave two cycles with ``BUSY`` at 0 between them.
+
+``CNT_BUSY`` does not depend on memory timing. The array holds one weight tile
+of 64 output rows by 32 inputs at a time. Each matrix is cut into panels of 64
+output rows, the last one clipped to the rows that exist, except that gate and
+up share each panel with 32 rows of each. Every window row that an invocation
+runs meets every tile of every layer once, and each meeting counts one cycle. One row through one layer therefore counts
+
+``4 ceil(D/64) H + ceil(F/32) H + ceil(D/64) ceil(F/32)``
+
+cycles, for Q, K, V and O, then gate and up, then down. An invocation runs
+every row of its window, scoring rows whose logits an earlier window wrote
+included. With ``KV_EN`` set, a generation step with ``k > 0`` and ``n <= C``
+runs its last row alone. A job that ends with OK adds the count of every row
+of every invocation, a job that ends with BAD_DESCRIPTOR adds zero, and a job
+that ends with another code adds at most the count of the invocations it
+started. At the reference shape (L = 5, H = 4, F = 336) one row through one
+layer counts 32 + 44 + 22 = 98 cycles, so a scoring job with one window of 19
+rows adds 9,310.
+
+``CNT_BITLINEAR`` counts the cycles in which at least one matmul is open in
+the array. A matmul is one matrix, or the gate and up pair, applied to a
+block of window rows, with blocks that the microarchitecture chooses. It opens
+in the cycle after the array takes it and stays open through the cycle in
+which its last output beat leaves the array for the epilogue. It therefore
+includes any wait for the first weight tile, but not the epilogue stages after
+the array. The array takes the next matmul while the previous one drains, and
+a cycle in which both are open counts once. These cycles cannot be seen at
+the ports. Every cycle that ``CNT_BUSY`` counts is also counted by
+``CNT_BITLINEAR``, and every cycle that ``CNT_BITLINEAR`` counts is also
+counted by ``CNT_CYCLES``.
 
 Job ring
 --------
@@ -761,7 +830,8 @@ Where requests meet
        advances as after any job
    * - ``ENABLE`` cleared and set again while a job runs
      - The job runs on and the ring continues
-   * - ``IRQ_STATUS`` write-1-to-clear in the cycle a bit is set
+   * - ``IRQ_STATUS`` write-1-to-clear in the last ``BUSY`` cycle of the job
+       that sets a bit
      - The bit stays set
    * - Reset during traffic
      - Everything returns to its reset state. Bursts in flight are dropped, so

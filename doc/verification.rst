@@ -271,11 +271,11 @@ the register so that the write is taken exactly ``offset`` cycles after the AW
 handshake of the burst at ``address``, the status block of the job just
 started. The program enables only the raced bit onto ``irq``, so the rise of
 ``irq`` tells the testbench in which cycle the engine set the bit. The
-specification does not say whether ``irq`` is a flop after ``IRQ_STATUS`` or
-follows it directly, so we take that lag (0 or 1 cycle) from the races in
-which ``irq`` was already high when the write was taken, and all of them must
-agree. A bit set before the write edge must be cleared, and one set at or
-after it must stay set. A test fails unless at least one of its races falls
+specification has ``irq`` follow ``IRQ_STATUS`` with no lag, but the test does
+not assume it. It takes the lag (0 or 1 cycle) from the races in which ``irq``
+was already high when the write was taken, and all of them must agree. A bit
+set before the write edge must be cleared, and one set at or after it must
+stay set. A test fails unless at least one of its races falls
 on the edge that set the bit, so a sweep that misses it cannot pass. If the
 write wins in that cycle, the job completes with ``irq`` never raised, which
 fails too.
@@ -288,11 +288,8 @@ because the job is in progress in all of them. The upper bound adds up the
 cycles from each doorbell write to the first ``STATUS`` read that returns
 idle, so these tests start every job with a doorbell and poll ``STATUS``
 after the interrupt. ``CNT_BUSY`` must equal ``busy_cycles`` of ``meta.txt``,
-which ``gen_case.py`` counts from the invocations of the jobs and the array
-of the microarchitecture. Each window row of an invocation, or the last row
-alone in a cached decode, meets every 64x32 tile of every layer once, which
-is 4 ceil(D/64) H + ceil(F/32) H + ceil(D/64) ceil(F/32) cycles per layer
-because a gate and up panel holds 32 rows of each. ``CNT_BITLINEAR`` is only
+which ``gen_case.py`` counts from the invocations of the jobs by the rule of
+the interface specification (section Counters). ``CNT_BITLINEAR`` is only
 checked to lie between ``CNT_BUSY`` and ``CNT_CYCLES``.
 
 ``tb_axi_chk`` fails a test with more than 16 read bursts between the AR
