@@ -1086,7 +1086,10 @@ lanes that are not built drive zero on the unit's outputs and ignore their
 inputs, so synthesis removes their logic, while the ports keep their full
 width and each built lane keeps every pipeline stage and adder width of the
 product. The sampler of ``sn_head`` is laid out alone as the unit
-``head_sample``, and the head layout leaves it out (``SAMPLER 0``).
+``head_sample``, and the head layout leaves it out (``SAMPLER 0``). In the
+same way the K/V bank of ``sn_spm`` (``sn_spm_kv`` with its code and maxima
+banks and the F slot maxima) is laid out alone as the unit ``spm_kv``, and
+the scratchpad layout leaves it out (``KV_BANK 0``).
 
 The sizes below are the flow's synthesis statistics. The cut column was taken
 on earlier trees, before the RAM rule above and the changes listed under
@@ -1175,10 +1178,16 @@ on earlier trees, before the RAM rule above and the changes listed under
      - 0
    * - spm
      - 497,061
-     - ``C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1``
-     - 54,943
-     - 8,053
-     - 16
+     - ``C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0``
+     - 29,633
+     - 4,634
+     - 7
+   * - spm_kv
+     - (in spm)
+     - ``C_CAP 16 LINE_LANES 32``
+     - 20,895
+     - 2,051
+     - 9
 
 In ``sn_dma`` the parameter keeps two of the four 32-bit words of the R
 register, the realigner and the write buffer, and in ``sn_wld`` two of the
@@ -1190,15 +1199,15 @@ takes lane 1 when two are built), so each score still adds 32 products
 through the product's tree. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
 copy, so both table read stages are laid out. ``sn_spm`` keeps a context of
 16 rows, one of the eight lanes of the vector regions, 32 of the 128 codes of
-a K/V line and one of the four banks of a code slice.
+a K/V line and one of the four banks of a code slice, and ``spm_kv`` is the
+same K/V bank, with eight code banks and one maxima bank. With the K/V bank
+still inside, ``sn_spm`` came to 54,943 cells, 8,053 flops and 16 macros.
 
-Three units stay above 40,000 cells. Most of ``sn_rnd`` is shared by the lanes
-(the tag pipelines and FIFOs of its three stages, the alpha table in flops and
-the reciprocal loop of the divider), and two lanes gave 61,265 cells.
-``sn_nrm`` keeps two lanes so that its sum of squares keeps a real adder. In
-``sn_spm`` the eight K/V banks and their write buffers, the code slot maxima,
-the spill's output FIFO and the wide K/V and code read responses do not scale
-with the lanes.
+Besides ``sn_att`` at 41,773 cells, two units stay above 40,000. Most of
+``sn_rnd`` is shared by the lanes (the tag pipelines and FIFOs of its three
+stages, the alpha table in flops and the reciprocal loop of the divider), and
+two lanes gave 61,265 cells. ``sn_nrm`` keeps two lanes so that its sum of
+squares keeps a real adder.
 
 The reduced build is not the product in every path. Where lanes meet in a
 tree (the sum of squares and maxima of ``sn_nrm``, the head maximum of
@@ -1208,6 +1217,18 @@ The wide selects shrink with the lanes as well: the 64:1 drain mux of
 ``sn_tmx``, the 16:1 select in front of the divider numerator of ``sn_att``
 and the word shift of the ``sn_dma`` realigner. No simulation runs with a
 layout parameter below its product value.
+
+The scratchpad is cut at the ports of ``sn_spm_kv``. In the ``spm`` layout the
+K/V read data and maxima are tied to zero and the bank's room is held high, so
+synthesis also removes the logic that carries only K/V data. This is the K/V
+address and write data selects of the arbiter, the fill's write data, the K/V
+line and spill beat responses, the K/V branch of the code and vector
+responses, and the code part of the spill's output FIFO, which keeps the 80
+maxima bits of each beat. In ``spm_kv`` the same paths start at input ports
+that feed its request registers, and its read rotation ends at output ports,
+each side with the half cycle of the unit SDC. Neither layout has the whole
+path from an arbiter grant to a K/V request register, or from a K/V bank to a
+response register.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1258,8 +1279,8 @@ paths are now registered, and cmd has passed since. The csr and cmd runs were
 made on earlier commits whose RTL of those units is the same as this tree's,
 and the tmx run on this tree's RTL of tmx. dma was started after tmx and
 stopped in global placement to leave memory for the test and proof runs.
-dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have not been
-laid out.
+dma, wld, att, ffn, head, head_sample, rope, rnd, nrm, spm and spm_kv have
+not been laid out.
 
 Port paths
 ~~~~~~~~~~

@@ -14,7 +14,9 @@ module sn_spm #(
     // and the lanes that are not built read as zero.
     parameter int KV_LANES = sn_pkg::ATT_LANES,
     parameter int VEC_LANES = sn_pkg::LANES,
-    parameter int SLICE_BANKS = sn_pkg::TILE_COLS / sn_pkg::LANES
+    parameter int SLICE_BANKS = sn_pkg::TILE_COLS / sn_pkg::LANES,
+    // The layout build lays out the K/V bank alone as its own unit
+    parameter bit KV_BANK = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -660,37 +662,43 @@ module sn_spm #(
   assign fill_write = array_wr_sel[ARRAY_KV][WR_FILL];
   assign spill_read = array_rd_sel[ARRAY_KV][RD_SPILL];
 
-  sn_spm_kv #(
-      .C_CAP(C_CAP),
-      .H_CAP(H_CAP),
-      .F_CAP(F_CAP),
-      .F_ROWS(F_ROWS),
-      .LINE_LANES(KV_LANES)
-  ) u_kv (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rd_req(array_rd_req[ARRAY_KV]),
-      .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
-      .rd_beat(spill_read),
-      .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
-      .rd_is_v(kv_rd_is_v),
-      .rd_row(array_rd_row[ARRAY_KV]),
-      .rd_index(array_rd_index[ARRAY_KV]),
-      .rd_data(kv_data),
-      .rd_amax(kv_amax),
-      .wr_req(array_wr_req[ARRAY_KV]),
-      .wr_kv(kv_write),
-      .wr_beat(fill_write && !fill_max),
-      .wr_max(fill_write && fill_max),
-      .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
-      .wr_is_v(kv_wr_is_v),
-      .wr_row(array_wr_row[ARRAY_KV]),
-      .wr_index(array_wr_index[ARRAY_KV]),
-      .wr_data(array_wr_data[ARRAY_KV]),
-      .wr_amax_valid(kv_wr_amax_valid),
-      .wr_amax(kv_wr_amax),
-      .room(array_room[ARRAY_KV])
-  );
+  if (KV_BANK) begin : g_kv
+    sn_spm_kv #(
+        .C_CAP(C_CAP),
+        .H_CAP(H_CAP),
+        .F_CAP(F_CAP),
+        .F_ROWS(F_ROWS),
+        .LINE_LANES(KV_LANES)
+    ) u_kv (
+        .clk(clk),
+        .rst_n(rst_n),
+        .rd_req(array_rd_req[ARRAY_KV]),
+        .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
+        .rd_beat(spill_read),
+        .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
+        .rd_is_v(kv_rd_is_v),
+        .rd_row(array_rd_row[ARRAY_KV]),
+        .rd_index(array_rd_index[ARRAY_KV]),
+        .rd_data(kv_data),
+        .rd_amax(kv_amax),
+        .wr_req(array_wr_req[ARRAY_KV]),
+        .wr_kv(kv_write),
+        .wr_beat(fill_write && !fill_max),
+        .wr_max(fill_write && fill_max),
+        .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
+        .wr_is_v(kv_wr_is_v),
+        .wr_row(array_wr_row[ARRAY_KV]),
+        .wr_index(array_wr_index[ARRAY_KV]),
+        .wr_data(array_wr_data[ARRAY_KV]),
+        .wr_amax_valid(kv_wr_amax_valid),
+        .wr_amax(kv_wr_amax),
+        .room(array_room[ARRAY_KV])
+    );
+  end else begin : g_no_kv
+    assign kv_data = '0;
+    assign kv_amax = '0;
+    assign array_room[ARRAY_KV] = 1'b1;
+  end
 
   // Response pipeline: stage 1 reads the banks, stage 2 has their data
   logic   [READERS-1:0] rsp_stage1;

@@ -10,7 +10,7 @@ module sn_spm_kv #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
     parameter int F_CAP = sn_pkg::F_MAX,
-    parameter int F_ROWS = 64,
+    parameter int F_ROWS = sn_pkg::ffn_block_rows(C_CAP, sn_pkg::HEAD_DIM * H_CAP, F_CAP),
     // Codes of a K/V line that are built, fewer only in the layout build
     parameter int LINE_LANES = sn_pkg::ATT_LANES,
     localparam int LINE_BITS = sn_pkg::ATT_LANES * sn_pkg::CODE_W,

@@ -33,6 +33,7 @@ SN_PARAMS_rope = P_ROPE_CAP 32
 SN_PARAMS_nrm = H_CAP 4
 SN_PARAMS_att = C_CAP 32
 SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
+SN_PARAMS_spm_kv = C_CAP 32 H_CAP 4 F_CAP 336
 
 # Layout-only sizes
 # A unit past about 40,000 cells is laid out with fewer lanes, rows or
@@ -40,7 +41,10 @@ SN_PARAMS_spm = C_CAP 32 H_CAP 4 F_CAP 336
 # a remaining lane or row keeps its product depth.
 SN_LAYOUT_tmx = BUILT_ROWS 3
 SN_LAYOUT_att = BUILT_HEADS 2 BUILT_LANES 2
-SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1
+# The K/V bank of sn_spm is laid out alone as spm_kv, at the same context and
+# line width, and the spm layout leaves it out
+SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0
+SN_LAYOUT_spm_kv = C_CAP 16 LINE_LANES 32
 SN_LAYOUT_ffn = COPIES 1
 SN_LAYOUT_head = H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0
 

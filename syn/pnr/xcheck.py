@@ -9,7 +9,7 @@ PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+
 CONTROL_ENDINGS = (
     "valid", "ready", "req", "request", "done", "irq", "busy", "ack", "start", "complete",
     "abort", "enable", "err", "error", "last", "stall", "grant", "flush", "clear", "active",
-    "idle",
+    "idle", "room",
 )
 RESET_CYCLES = 8
 CHECK_CYCLES = 32
