@@ -7,8 +7,9 @@ module sn_nrm
   import sn_pkg::*;
 #(
     parameter int H_CAP = H_MAX,
-    // Fewer lanes for the layout build only, lanes 0 to BUILT_LANES - 1 kept
-    parameter int BUILT_LANES = LANES
+    // Fewer lanes, and the RMS scale left out, for the layout build only
+    parameter int BUILT_LANES = LANES,
+    parameter bit SCALE = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -507,7 +508,9 @@ module sn_nrm
 
   assign scan_beat = vec_rd.rsp_valid && tag_out.scan;
 
-  sn_nrm_sumsq u_sumsq (
+  sn_nrm_sumsq #(
+      .SCALE(SCALE)
+  ) u_sumsq (
       .clk(clk),
       .rst_n(rst_n),
       .clear(flush),

@@ -384,12 +384,12 @@ bind sn_nrm sn_nrm_chk #(
     .ctx_count(u_wb.ctx_count),
     .zero_row(u_scan_max.valid_q[1] && u_scan_max.last_q[1] && (u_scan_max.run_next == '0)),
     .root_top(u_root.out_valid && u_root.out_root[sn_pkg::ROOT_W-1]),
-    .heads(u_sumsq.u_scale.heads),
-    .rms_in_valid(u_sumsq.u_scale.in_valid),
-    .rms_in_sum(u_sumsq.u_scale.in_sum),
-    .rms_busy(|u_sumsq.u_scale.valid_q),
-    .trial_valid(u_sumsq.u_scale.valid_q[3]),
-    .trial(u_sumsq.u_scale.trial_q),
+    .heads(u_sumsq.g_scale.u_scale.heads),
+    .rms_in_valid(u_sumsq.g_scale.u_scale.in_valid),
+    .rms_in_sum(u_sumsq.g_scale.u_scale.in_sum),
+    .rms_busy(|u_sumsq.g_scale.u_scale.valid_q),
+    .trial_valid(u_sumsq.g_scale.u_scale.valid_q[3]),
+    .trial(u_sumsq.g_scale.u_scale.trial_q),
     .rms_out_valid(u_sumsq.out_valid),
     .rms_out(u_sumsq.out_sum)
 );

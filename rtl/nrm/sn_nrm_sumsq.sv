@@ -1,7 +1,10 @@
 // Sum of squares of a row, eight values per beat, then u = R(8 sum, H) + 4295
 module sn_nrm_sumsq
   import sn_pkg::*;
-(
+#(
+    // Scale left out for the layout build only
+    parameter bit SCALE = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -87,15 +90,22 @@ module sn_nrm_sumsq
   end
 
   // Division by H
-  sn_nrm_scale u_scale (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .heads(heads),
-      .in_valid(sum_valid),
-      .in_sum(acc),
-      .out_valid(out_valid),
-      .out_rms(out_sum)
-  );
+  // The layout build lays the scale out alone as its own unit. Without it the
+  // sum goes to the root unscaled, so that the root stays in that layout.
+  if (SCALE) begin : g_scale
+    sn_nrm_scale u_scale (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(clear),
+        .heads(heads),
+        .in_valid(sum_valid),
+        .in_sum(acc),
+        .out_valid(out_valid),
+        .out_rms(out_sum)
+    );
+  end else begin : g_no_scale
+    assign out_valid = sum_valid;
+    assign out_sum   = RMS_SUM_W'(acc);
+  end
 
 endmodule

@@ -3,8 +3,9 @@
 module sn_rnd
   import sn_pkg::*;
 #(
-    // Fewer lanes for the layout build only, lanes 0 to BUILT_LANES - 1 kept
-    parameter int BUILT_LANES = LANES
+    // Fewer lanes, and the divider left out, for the layout build only
+    parameter int BUILT_LANES = LANES,
+    parameter bit DIVIDER     = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,14 +42,28 @@ module sn_rnd
       .kv_wr(kv_wr)
   );
 
-  sn_rnd_vdiv #(
-      .BUILT_LANES(BUILT_LANES)
-  ) u_vdiv (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(job.flush),
-      .vdiv_nrm(vdiv_nrm),
-      .vdiv_att(vdiv_att)
-  );
+  // The layout build lays the divider out alone as its own unit
+  if (DIVIDER) begin : g_divider
+    sn_rnd_vdiv #(
+        .BUILT_LANES(BUILT_LANES)
+    ) u_vdiv (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(job.flush),
+        .vdiv_nrm(vdiv_nrm),
+        .vdiv_att(vdiv_att)
+    );
+  end else begin : g_no_divider
+    assign vdiv_nrm.req_ready = 1'b0;
+    assign vdiv_nrm.rsp_valid = 1'b0;
+    assign vdiv_nrm.rsp_quo   = '0;
+    assign vdiv_nrm.rsp_tag   = '0;
+    assign vdiv_nrm.rsp_last  = 1'b0;
+    assign vdiv_att.req_ready = 1'b0;
+    assign vdiv_att.rsp_valid = 1'b0;
+    assign vdiv_att.rsp_quo   = '0;
+    assign vdiv_att.rsp_tag   = '0;
+    assign vdiv_att.rsp_last  = 1'b0;
+  end
 
 endmodule

@@ -50,8 +50,12 @@ SN_LAYOUT_dma = BUILT_WORDS 2
 # sn_wld fills two of the eight 32-bit slots of each panel line
 SN_LAYOUT_wld = BUILT_SLOTS 2
 SN_LAYOUT_rope = BUILT_LANES 4
-SN_LAYOUT_rnd = BUILT_LANES 1
-SN_LAYOUT_nrm = BUILT_LANES 2
+
+# The vector divider of sn_rnd and the RMS scale of sn_nrm are laid out alone
+# as the units rnd_vdiv and nrm_scale, and their parents leave them out
+SN_LAYOUT_rnd = BUILT_LANES 1 DIVIDER 0
+SN_LAYOUT_rnd_vdiv = BUILT_LANES 1
+SN_LAYOUT_nrm = BUILT_LANES 2 SCALE 0
 
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
