@@ -1085,8 +1085,14 @@ rows or heads. With ``SN_SIZE=layout``, the default of ``make pnr``,
 lanes that are not built drive zero on the unit's outputs and ignore their
 inputs, so synthesis removes their logic, while the ports keep their full
 width and each built lane keeps every pipeline stage and adder width of the
-product. The sampler of ``sn_head`` is laid out alone as the unit
-``head_sample``, and the head layout leaves it out (``SAMPLER 0``).
+product. Three blocks are laid out alone as units of their own, and the
+layout of their parent leaves them out: the sampler of ``sn_head``
+(``head_sample``, with ``SAMPLER 0`` in the head), the vector divider of
+``sn_rnd`` (``rnd_vdiv``, with ``DIVIDER 0``) and the RMS scale of ``sn_nrm``
+(``nrm_scale``, with ``SCALE 0``). Without its divider, ``sn_rnd`` drives zero
+on the divider ports. Without the scale, the row sum of ``sn_nrm`` goes to the
+square root as it is, because otherwise the root and the sum of squares would
+fold away and be laid out nowhere.
 
 The sizes below are the flow's synthesis statistics. The cut column was taken
 on earlier trees, before the RAM rule above and the changes listed under
@@ -1163,15 +1169,27 @@ on earlier trees, before the RAM rule above and the changes listed under
      - 2
    * - rnd
      - not run
+     - ``BUILT_LANES 1 DIVIDER 0``
+     - 31,121
+     - 5,031
+     - 0
+   * - rnd_vdiv
+     - (in rnd)
      - ``BUILT_LANES 1``
-     - 43,787
-     - 6,739
+     - 13,250
+     - 1,708
      - 0
    * - nrm
      - 90,340
-     - ``BUILT_LANES 2``
-     - 44,399
-     - 5,776
+     - ``BUILT_LANES 2 SCALE 0``
+     - 28,068
+     - 4,337
+     - 1
+   * - nrm_scale
+     - (in nrm)
+     - none
+     - 14,187
+     - 718
      - 0
    * - spm
      - 497,061
@@ -1192,13 +1210,16 @@ copy, so both table read stages are laid out. ``sn_spm`` keeps a context of
 16 rows, one of the eight lanes of the vector regions, 32 of the 128 codes of
 a K/V line and one of the four banks of a code slice.
 
-Three units stay above 40,000 cells. Most of ``sn_rnd`` is shared by the lanes
-(the tag pipelines and FIFOs of its three stages, the alpha table in flops and
-the reciprocal loop of the divider), and two lanes gave 61,265 cells.
-``sn_nrm`` keeps two lanes so that its sum of squares keeps a real adder. In
-``sn_spm`` the eight K/V banks and their write buffers, the code slot maxima,
-the spill's output FIFO and the wide K/V and code read responses do not scale
-with the lanes.
+Only ``sn_spm`` stays above 40,000 cells. Its eight K/V banks and their write
+buffers, the code slot maxima, the spill's output FIFO and the wide K/V and
+code read responses do not scale with the lanes. ``sn_rnd`` at one lane and
+``sn_nrm`` at two had 43,787 and 44,399 cells, most of it shared by the
+lanes. In ``sn_rnd`` that was the tag pipelines and FIFOs, the alpha table in
+flops and the reciprocal loop of the divider, and in ``sn_nrm`` the 48 by
+50-bit product of the RMS scale, the square root and the queues. Laying the
+divider and the scale out alone brings every piece of the two units under
+40,000 cells without taking more lanes out. ``sn_nrm`` keeps two lanes so
+that its sum of squares keeps a real adder.
 
 The reduced build is not the product in every path. Where lanes meet in a
 tree (the sum of squares and maxima of ``sn_nrm``, the head maximum of
@@ -1206,8 +1227,11 @@ tree (the sum of squares and maxima of ``sn_nrm``, the head maximum of
 MACs), the stages stay but the nodes fed only by removed lanes fold away.
 The wide selects shrink with the lanes as well: the 64:1 drain mux of
 ``sn_tmx``, the 16:1 select in front of the divider numerator of ``sn_att``
-and the word shift of the ``sn_dma`` realigner. No simulation runs with a
-layout parameter below its product value.
+and the word shift of the ``sn_dma`` realigner. In the nrm layout the first
+root stage takes the row sum from the accumulator flops instead of the
+output flops of the scale, so the root keeps its stages and widths but not
+its data. No simulation runs with a layout parameter below its product
+value.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1258,8 +1282,8 @@ paths are now registered, and cmd has passed since. The csr and cmd runs were
 made on earlier commits whose RTL of those units is the same as this tree's,
 and the tmx run on this tree's RTL of tmx. dma was started after tmx and
 stopped in global placement to leave memory for the test and proof runs.
-dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have not been
-laid out.
+dma, wld, att, ffn, head, head_sample, rope, rnd, rnd_vdiv, nrm, nrm_scale
+and spm have not been laid out.
 
 Port paths
 ~~~~~~~~~~
