@@ -1092,7 +1092,11 @@ layout of their parent leaves them out: the sampler of ``sn_head``
 (``nrm_scale``, with ``SCALE 0``). Without its divider, ``sn_rnd`` drives zero
 on the divider ports. Without the scale, the row sum of ``sn_nrm`` goes to the
 square root as it is, because otherwise the root and the sum of squares would
-fold away and be laid out nowhere.
+fold away and be laid out nowhere. ``in_sum`` and ``in_valid`` of
+``nrm_scale`` get the delay of a flop output in the unit SDC instead of half
+the cycle. In ``sn_nrm`` they come straight from flops of ``sn_nrm_sumsq``,
+and the sum feeds the digit multipliers in the same cycle, which at half the
+cycle missed setup by 329 ps in OpenSTA on the synthesized netlist.
 
 The sizes below are the flow's synthesis statistics. The cut column was taken
 on earlier trees, before the RAM rule above and the changes listed under

@@ -17,6 +17,7 @@ set budgets {
   axi {0.50 0.05 0.50 -0.05}
   reset {0.20 0.05 0.20 -0.05}
   unit {0.50 0.05 0.50 -0.05}
+  flop {0.10 0.05 0.50 -0.05}
 }
 
 # Unit boundary
@@ -24,6 +25,11 @@ set budgets {
 # clock, so a path across the boundary gets half the period on each side.
 # Every unit promises its outputs hold for 5 % of the period and expects the
 # same of its inputs.
+#
+# nrm_scale is laid out alone, but inside sn_nrm its in_sum and in_valid come
+# straight from flops of sn_nrm_sumsq, which feed its digit multipliers in the
+# same cycle. Those two inputs get the delay of a flop output, not half the
+# period.
 proc port_group { name } {
   if { [regexp {^(psel|penable|pwrite|paddr|pwdata|pstrb|pprot|prdata|pready|pslverr)(\[|$)} $name] } {
     return apb
@@ -33,6 +39,9 @@ proc port_group { name } {
   }
   if { $name eq "rst_n" || $name eq "irq" } {
     return reset
+  }
+  if { $::env(DESIGN_NAME) eq "sn_nrm_scale" && [regexp {^in_(sum|valid)(\[|$)} $name] } {
+    return flop
   }
   return unit
 }
