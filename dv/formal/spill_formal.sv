@@ -213,10 +213,33 @@ bind sn_spm spill_track #(
     .rsp_stage1(rsp_stage1),
     .rsp_stage2(rsp_stage2),
     .rsp_valid(rsp_valid),
-    .wr_valid(wr_valid),
     .wr_fire(wr_fire),
     .wr_target(wr_target),
-    .wr_row(wr_row)
+    .wr_row(wr_row),
+    .client_valid({
+      kv_wr.valid,
+      code_wr_nrm.valid,
+      vec_wr_head.valid,
+      vec_wr_ffn.valid,
+      vec_wr_att.valid,
+      vec_wr_nrm.valid
+    }),
+    .client_ready({
+      kv_wr.ready,
+      code_wr_nrm.ready,
+      vec_wr_head.ready,
+      vec_wr_ffn.ready,
+      vec_wr_att.ready,
+      vec_wr_nrm.ready
+    }),
+    .client_f_store({
+      code_wr_nrm.region == sn_pkg::CREG_FCODES,
+      vec_wr_head.region == sn_pkg::VREG_F,
+      vec_wr_ffn.region == sn_pkg::VREG_F,
+      vec_wr_att.region == sn_pkg::VREG_F,
+      vec_wr_nrm.region == sn_pkg::VREG_F
+    }),
+    .client_kv_pos(kv_wr.pos)
 );
 
 // Output FIFO contents of the spill, which induction cannot reach otherwise

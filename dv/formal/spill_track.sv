@@ -2,10 +2,12 @@
 module spill_track
   import sn_pkg::*;
 #(
-    parameter  int C_CAP   = 32,
-    parameter  int H_CAP   = 4,
-    localparam int READERS = 7,
-    localparam int WRITERS = 7
+    parameter  int C_CAP          = 32,
+    parameter  int H_CAP          = 4,
+    localparam int READERS        = 7,
+    localparam int WRITERS        = 7,
+    localparam int CLIENT_WRITERS = 6,
+    localparam int F_WRITERS      = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,15 +22,16 @@ module spill_track
     input logic [READERS-1:0] rsp_stage1,
     input logic [READERS-1:0] rsp_stage2,
     input logic [READERS-1:0] rsp_valid,
-    input logic [WRITERS-1:0] wr_valid,
     input logic [WRITERS-1:0] wr_fire,
     input logic [WRITERS-1:0][2:0] wr_target,
-    input logic [WRITERS-1:0][POS_W-1:0] wr_row
+    input logic [WRITERS-1:0][POS_W-1:0] wr_row,
+    input logic [CLIENT_WRITERS-1:0] client_valid,
+    input logic [CLIENT_WRITERS-1:0] client_ready,
+    input logic [F_WRITERS-1:0] client_f_store,
+    input logic [POS_W-1:0] client_kv_pos
 );
 
   localparam int RD_SPILL = 6;
-  localparam int VEC_WRITERS = 4;
-  localparam int WR_CODE = 4;
   localparam int WR_KV = 5;
   localparam int WR_FILL = 6;
   localparam logic [2:0] TARGET_KV = 3'd4;
@@ -84,9 +87,7 @@ module spill_track
 
   // The spill owns the K/V arrays until its last read is answered
   logic owned;
-  logic f_store_valid;
-  logic f_store_fire;
-  logic kv_valid_owned;
+  logic [F_WRITERS-1:0] f_store_grant;
   logic kv_fire_owned;
   logic read_owned;
 
@@ -98,23 +99,58 @@ module spill_track
   assign owned = (reads_left != '0) || (answers_left != '0);
 
   always_comb begin
-    f_store_valid = wr_valid[WR_CODE] && (wr_target[WR_CODE] == TARGET_KV);
-    f_store_fire  = wr_fire[WR_CODE] && (wr_target[WR_CODE] == TARGET_KV);
-    for (int port = 0; port < VEC_WRITERS; port++) begin
-      f_store_valid = f_store_valid || (wr_valid[port] && (wr_target[port] == TARGET_KV));
-      f_store_fire  = f_store_fire || (wr_fire[port] && (wr_target[port] == TARGET_KV));
+    for (int port = 0; port < F_WRITERS; port++) begin
+      f_store_grant[port] = wr_fire[port] && (wr_target[port] == TARGET_KV);
     end
   end
 
-  assign kv_valid_owned = wr_valid[WR_KV] && in_rows(wr_row[WR_KV], first_row, rows);
   assign kv_fire_owned = wr_fire[WR_KV] && in_rows(wr_row[WR_KV], first_row, rows);
   assign read_owned = spill_open && (reads_left != '0) && in_rows(
       rd_row[RD_SPILL], first_row, rows
   );
 
-  // Client rules, as sn_cmd keeps them: one operation at a time, a shape
-  // that fits the bank, a job shape that holds still, and no F store write
-  // or K/V store into the spill's rows before the spill is done
+  // Client writes at the ports of sn_spm, ahead of its hold stage
+  logic [CLIENT_WRITERS-1:0] client_take;
+  logic [F_WRITERS-1:0] f_store_offered;
+  logic kv_offered_owned;
+
+  assign client_take = client_valid & client_ready;
+  assign f_store_offered = client_valid[F_WRITERS-1:0] & client_f_store;
+  assign kv_offered_owned = client_valid[WR_KV] && in_rows(client_kv_pos, first_row, rows);
+
+  // Writes taken at a port and not yet granted, with the kind of each
+  logic [CLIENT_WRITERS-1:0] waiting;
+  logic [F_WRITERS-1:0] waiting_kind;
+  logic [POS_W-1:0] waiting_kv_pos;
+  logic [F_WRITERS-1:0] f_store_waiting;
+  logic kv_waiting_owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      waiting <= '0;
+    end else begin
+      waiting <= (waiting | client_take) & ~wr_fire[CLIENT_WRITERS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < F_WRITERS; port++) begin
+      if (!waiting[port]) begin
+        waiting_kind[port] <= client_f_store[port];
+      end
+    end
+    if (!waiting[WR_KV]) begin
+      waiting_kv_pos <= client_kv_pos;
+    end
+  end
+
+  assign f_store_waiting  = waiting[F_WRITERS-1:0] & waiting_kind;
+  assign kv_waiting_owned = waiting[WR_KV] && in_rows(waiting_kv_pos, first_row, rows);
+
+  // Client rules, as sn_cmd keeps them at the ports: one operation at a
+  // time, a shape that fits the bank, a job shape that holds still, and no
+  // F store write or K/V store into the spill's rows offered while the spill
+  // is open
   logic [HEAD_W:0] heads_prev;
 
   always_ff @(posedge clk) begin
@@ -126,19 +162,28 @@ module spill_track
       (((op.kind == OP_SPILL) || (op.kind == OP_FILL)) && (op.count != '0) &&
        (int'(op.row) + int'(op.count) <= C_CAP) && (heads != '0) && (int'(heads) <= H_CAP)));
   assume property (@(posedge clk) !started || !(spill_open || fill_open) || (heads == heads_prev));
-  assume property (@(posedge clk) !(spill_open && f_store_valid));
-  assume property (@(posedge clk) !(spill_open && kv_valid_owned));
+  assume property (@(posedge clk) !(spill_open && (f_store_offered != '0)));
+  assume property (@(posedge clk) !(spill_open && kv_offered_owned));
 
-  // Ownership: no fill, F store write or K/V store into the spill's rows
-  // while one of its reads is pending, and no done before the last answer
+  // Ownership: no fill, no F store write and no K/V store into the spill's
+  // rows while one of its reads is pending, and no done before the last
+  // answer. A write taken up to the take of the spill may still be waiting
+  // in the hold stage. It may be granted after the take, but only ahead of
+  // the spill's first read.
   a_fill_excluded :
   assert property (@(posedge clk) !started || !(owned && wr_fire[WR_FILL]));
 
   a_f_store_excluded :
-  assert property (@(posedge clk) !started || !(owned && f_store_fire));
+  assert property (@(posedge clk) !started || !(owned && ((f_store_grant & ~f_store_waiting) != '0)));
 
   a_kv_store_excluded :
-  assert property (@(posedge clk) !started || !(owned && kv_fire_owned));
+  assert property (@(posedge clk) !started || !(owned && kv_fire_owned && !kv_waiting_owned));
+
+  a_f_store_before_reads :
+  assert property (@(posedge clk) !started || !(rd_fire[RD_SPILL] && (f_store_waiting != '0)));
+
+  a_kv_store_before_reads :
+  assert property (@(posedge clk) !started || !(rd_fire[RD_SPILL] && kv_waiting_owned));
 
   a_done_after_reads :
   assert property (@(posedge clk) !started || !(op_done && owned));
@@ -151,6 +196,12 @@ module spill_track
 
   c_fill_done :
   cover property (@(posedge clk) started && fill_open && op_done);
+
+  c_f_store_after_take :
+  cover property (@(posedge clk) started && owned && ((f_store_grant & f_store_waiting) != '0));
+
+  c_kv_store_after_take :
+  cover property (@(posedge clk) started && owned && kv_fire_owned && kv_waiting_owned);
 
 `ifndef NO_INVARIANTS
   // Induction invariants, tied to the spill's own state. They copy its state
@@ -254,6 +305,25 @@ module spill_track
   i_output_idle :
   assert property (@(posedge clk) !started || (state == S_SPILL) ||
       ((u_spill.out_count == '0) && !u_spill.issue_active && pipe_empty));
+
+  // The hold stage keeps exactly the waiting writes, and takes clients only
+  // with nothing held
+  logic [F_WRITERS-1:0] held_f_store;
+
+  always_comb begin
+    for (int port = 0; port < F_WRITERS; port++) begin
+      held_f_store[port] = sn_spm.wr_held[port] && (sn_spm.wr_held_target[port] == TARGET_KV);
+    end
+  end
+
+  i_held :
+  assert property (@(posedge clk) !started ||
+      ((waiting == sn_spm.wr_held[CLIENT_WRITERS-1:0]) && (f_store_waiting == held_f_store) &&
+       (!waiting[WR_KV] || (waiting_kv_pos == sn_spm.wr_held_row[WR_KV]))));
+
+  i_accept :
+  assert property (@(posedge clk) !started || !sn_spm.accept ||
+      ((sn_spm.rd_held == '0) && (sn_spm.wr_held == '0)));
 
   i_fill_write :
   assert property (@(posedge clk) !started || !u_spill.wr_valid ||

@@ -7,6 +7,8 @@ module sn_spm_chk #(
     parameter int F_CAP = sn_pkg::F_MAX,
     localparam int READERS = 7,
     localparam int WRITERS = 7,
+    localparam int CLIENT_WRITERS = 6,
+    localparam int F_WRITERS = 5,
     localparam int VEC_BITS = sn_pkg::LANES * sn_pkg::ACT_W
 ) (
     input logic clk,
@@ -32,6 +34,11 @@ module sn_spm_chk #(
     input logic [WRITERS-1:0][sn_pkg::POS_W-1:0] wr_row,
     input logic [WRITERS-1:0][sn_pkg::VWORD_W-1:0] wr_index,
     input logic [WRITERS-1:0][VEC_BITS-1:0] wr_data,
+
+    input logic [CLIENT_WRITERS-1:0] client_valid,
+    input logic [CLIENT_WRITERS-1:0] client_ready,
+    input logic [F_WRITERS-1:0] client_f_store,
+    input logic [sn_pkg::POS_W-1:0] client_kv_pos,
 
     input logic [VEC_BITS-1:0] rsp_nrm_data,
     input logic [VEC_BITS-1:0] rsp_att_data,
@@ -200,7 +207,8 @@ module sn_spm_chk #(
 
   // Spill ownership. From its take until its last bank read is answered, a
   // spill owns the K/V arrays: no fill write, no F store write and no K/V
-  // store into its rows.
+  // store into its rows. A write taken at the ports up to the take may still
+  // be held, and must then be granted ahead of the spill's first read.
   localparam int SPILL_READER = 6;
   localparam logic [2:0] TARGET_KV = 3'd4;
   localparam int READS_W = $clog2(C_CAP * H_CAP * 4 + 1);
@@ -214,9 +222,7 @@ module sn_spm_chk #(
   logic [READS_W-1:0] reads_left;
   logic [1:0] answers_left;
   logic spill_owned;
-  logic f_store_valid;
-  logic f_store_fire;
-  logic kv_valid_owned;
+  logic [F_WRITERS-1:0] f_store_grant;
   logic kv_fire_owned;
   logic read_owned;
 
@@ -257,31 +263,70 @@ module sn_spm_chk #(
   end
 
   always_comb begin
-    f_store_valid = wr_valid[CODE_WRITER] && (wr_target[CODE_WRITER] == TARGET_KV);
-    f_store_fire  = wr_fire[CODE_WRITER] && (wr_target[CODE_WRITER] == TARGET_KV);
-    for (int port = 0; port < VEC_WRITERS; port++) begin
-      f_store_valid = f_store_valid || (wr_valid[port] && (wr_target[port] == TARGET_KV));
-      f_store_fire  = f_store_fire || (wr_fire[port] && (wr_target[port] == TARGET_KV));
+    for (int port = 0; port < F_WRITERS; port++) begin
+      f_store_grant[port] = wr_fire[port] && (wr_target[port] == TARGET_KV);
     end
   end
 
   assign spill_owned = (reads_left != '0) || (answers_left != '0);
-  assign kv_valid_owned = wr_valid[KV_WRITER] && in_rows(
-      wr_row[KV_WRITER], spill_first, spill_rows
-  );
   assign kv_fire_owned = wr_fire[KV_WRITER] && in_rows(wr_row[KV_WRITER], spill_first, spill_rows);
   assign read_owned = spill_open && (reads_left != '0) && in_rows(
       rd_row[SPILL_READER], spill_first, spill_rows
   );
 
+  // Client writes at the ports, and those taken but not yet granted
+  logic [F_WRITERS-1:0] f_store_offered;
+  logic kv_offered_owned;
+  logic [CLIENT_WRITERS-1:0] waiting;
+  logic [F_WRITERS-1:0] waiting_kind;
+  logic [POS_W-1:0] waiting_kv_pos;
+  logic [F_WRITERS-1:0] f_store_waiting;
+  logic kv_waiting_owned;
+
+  assign f_store_offered = client_valid[F_WRITERS-1:0] & client_f_store;
+  assign kv_offered_owned = client_valid[KV_WRITER] && in_rows(
+      client_kv_pos, spill_first, spill_rows
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      waiting <= '0;
+    end else begin
+      waiting <= (waiting | (client_valid & client_ready)) & ~wr_fire[CLIENT_WRITERS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < F_WRITERS; port++) begin
+      if (!waiting[port]) begin
+        waiting_kind[port] <= client_f_store[port];
+      end
+    end
+    if (!waiting[KV_WRITER]) begin
+      waiting_kv_pos <= client_kv_pos;
+    end
+  end
+
+  assign f_store_waiting  = waiting[F_WRITERS-1:0] & waiting_kind;
+  assign kv_waiting_owned = waiting[KV_WRITER] && in_rows(waiting_kv_pos, spill_first, spill_rows);
+
   a_spill_fill_excluded :
   assert property (@(posedge clk) disable iff (!rst_n) spill_owned |-> !wr_fire[FILL_WRITER]);
 
   a_spill_f_store_excluded :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_owned |-> !f_store_fire);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spill_owned |-> (f_store_grant & ~f_store_waiting) == '0);
 
   a_spill_kv_store_excluded :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_owned |-> !kv_fire_owned);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spill_owned |-> !(kv_fire_owned && !kv_waiting_owned));
+
+  a_spill_f_store_before_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fire[SPILL_READER] |-> f_store_waiting == '0);
+
+  a_spill_kv_store_before_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire[SPILL_READER] |-> !kv_waiting_owned);
 
   a_spill_done_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n) (op_done && spill_open) |-> !spill_owned);
@@ -289,7 +334,8 @@ module sn_spm_chk #(
   a_spill_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire[SPILL_READER] |-> read_owned);
 
-  // Client rules the formal proof of the above assumes, kept by sn_cmd
+  // Client rules the formal proof of the above assumes, kept by sn_cmd at
+  // the ports of sn_spm
   a_client_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !spill_open && !fill_open);
 
@@ -305,10 +351,10 @@ module sn_spm_chk #(
   ));
 
   a_client_f_store :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_open |-> !f_store_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) spill_open |-> f_store_offered == '0);
 
   a_client_kv_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_open |-> !kv_valid_owned);
+  assert property (@(posedge clk) disable iff (!rst_n) spill_open |-> !kv_offered_owned);
 
 endmodule
 
@@ -322,5 +368,29 @@ bind sn_spm sn_spm_chk #(
     .op_request(op.op),
     .op_done(op.done),
     .heads(job.job.heads),
+    .client_valid({
+      kv_wr.valid,
+      code_wr_nrm.valid,
+      vec_wr_head.valid,
+      vec_wr_ffn.valid,
+      vec_wr_att.valid,
+      vec_wr_nrm.valid
+    }),
+    .client_ready({
+      kv_wr.ready,
+      code_wr_nrm.ready,
+      vec_wr_head.ready,
+      vec_wr_ffn.ready,
+      vec_wr_att.ready,
+      vec_wr_nrm.ready
+    }),
+    .client_f_store({
+      code_wr_nrm.region == sn_pkg::CREG_FCODES,
+      vec_wr_head.region == sn_pkg::VREG_F,
+      vec_wr_ffn.region == sn_pkg::VREG_F,
+      vec_wr_att.region == sn_pkg::VREG_F,
+      vec_wr_nrm.region == sn_pkg::VREG_F
+    }),
+    .client_kv_pos(kv_wr.pos),
     .*
 );
