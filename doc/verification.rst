@@ -412,34 +412,60 @@ the spill owns the K/V arrays, so the following must not happen:
 - a K/V store into one of the spill's rows,
 - a done for the spill.
 
-The harness counts the spill's reads on its own (four per head and row) and
-also checks that every spill read falls inside the open spill and its rows.
+A client write that was taken at the ports of ``sn_spm`` up to the cycle of
+the take can still wait in the hold stage after it. Such a write belongs
+before the spill, so it may be granted inside that window, but only ahead of
+the spill's first read. The harness follows every client write from its
+handshake at the port to its grant, which tells these writes apart from any
+later one, and it checks that no spill read is granted while an F store write
+or a K/V store into the spill's rows is still waiting. It also counts the
+spill's reads on its own (four per head and row) and checks that every spill
+read falls inside the open spill and its rows. The cover task reaches a held F
+store write and a held K/V store into the spill's rows that are granted after
+the take (``c_f_store_after_take`` and ``c_kv_store_after_take``), so the
+exception is not empty.
+
 ``sn_spm`` runs with the cut parameters (C_CAP = 32, H_CAP = 4, F_CAP = 336)
 and every client interface is a free input. The three storage blocks
 (``sn_spm_vec``, ``sn_spm_code`` and ``sn_spm_kv``) are cut out, so their data
 and ``room`` outputs are free in every cycle. This covers any behaviour of
-the banks, and the arbitration, response pipeline, spill, fill and output FIFO
-are used as built. The clients follow the rules that ``sn_cmd`` keeps: one
-operation at a time from take to done, a spill or fill of 1 to C_CAP rows
-that fit the bank, a head count from 1 to H_CAP that holds still while an
-operation is open, and no F store write or K/V store into the spill's rows
-while the spill is open. Note that the harness sees the requests after the
-hold stage of ``sn_spm``, so the last rule also covers a held request. A
-vector or code write to the F store that is taken in the same cycle as the
-spill and then held is therefore assumed away, although ``sn_cmd`` never
-issues the two together. The proof therefore shows that ``sn_spm`` raises done
-only after the bank has answered every read, and that its own fill cannot
-overlap a spill. Note that the rows rule is narrower than the review's
-wording, because ``sn_cmd`` lets the K/V stores of the next 64-row block start
-while the previous block's spill is pending. Those rows never overlap.
+the banks, and the hold stage, arbitration, response pipeline, spill, fill and
+output FIFO are used as built. The clients follow the rules that ``sn_cmd``
+keeps, and every rule is stated on the ports of ``sn_spm``, ahead of its hold
+stage:
+
+- one operation at a time from take to done,
+- a spill or fill of 1 to C_CAP rows that fit the bank,
+- a head count from 1 to H_CAP that holds still while an operation is open,
+- no F store write and no K/V store into the spill's rows offered while the
+  spill is open.
+
+A write offered in the same cycle as the spill needs no rule of its own,
+because the proof shows that it lands ahead of the spill's first read like
+any earlier write. For the induction we tie the harness's waiting writes to
+the hold registers and show that clients are taken only while nothing is
+held. The proof therefore shows that ``sn_spm`` raises done only after the
+bank has answered every read, that its own fill cannot overlap a spill, and
+that no spill read overtakes a write taken before the spill. Note that the
+rows rule is narrower than the review's wording, because ``sn_cmd`` lets the
+K/V stores of the next 64-row block start while the previous block's spill is
+pending. Those rows never overlap.
 
 Every formal property also runs as a concurrent assertion in simulation. The
 FIFO checker keeps a reference queue of the words held, and ``sn_spm_chk``
-carries the ownership properties together with the client rules above, so
-every test that contains ``sn_spm`` also checks that its clients keep them.
+carries the ownership properties together with the client rules above, so every
+test that contains ``sn_spm`` also checks that its clients keep them. In a copy
+in which ``sn_cmd`` offers the spill without waiting for its units to go idle,
+``ref_c16_slide_kv`` and ``kv_aw_stall_p15`` stop on
+``a_spill_kv_store_excluded``.
 
 The bounded tasks leave out the induction invariants (``NO_INVARIANTS``), so a
-planted bug shows up on the properties themselves.
+planted bug shows up on the properties themselves. The planted bugs ``spill-3``
+and ``spill-4`` let the clients be taken while a write is held, so a spill read
+can overtake a held F store write or K/V store into its rows. We also ran both
+against a harness that states the F store and K/V rules after the hold stage,
+as this one did before. That harness assumes such a held write away, and both
+bugs passed its bounded run and its proof.
 
 DMA read and write paths
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -596,9 +622,10 @@ clock cycles from reset.
      - induction at 12, bounded 16, cover 16
      - PASS on all four tasks
    * - ``sn_spm``: no fill write, F store write or K/V store into the
-       spill's rows while a spill read is pending, no spill done before its
-       last read is answered, spill reads only inside the open spill (cut
-       parameters)
+       spill's rows while a spill read is pending, apart from writes taken
+       before the spill, which are granted ahead of its first read, no spill
+       done before its last read is answered, spill reads only inside the
+       open spill (cut parameters, client rules on the ports)
      - ``spill_formal.sv``, ``spill_track.sv``, ``spill_out_track.sv``
      - k-induction (``prove``), bounded (``bmc``), cover
      - induction at 3, bounded 12, cover 24
@@ -713,6 +740,16 @@ the tree, never to the product.
      - ``spill`` ``bmc``
      - Fill writes follow cache data in any state, also during a spill
      - FAIL, ``a_fill_excluded`` at step 3
+   * - ``spill-3``
+     - ``spill`` ``bmc``
+     - Clients are taken past a held vector or code write, so a spill read
+       overtakes a held F store write
+     - FAIL, ``a_f_store_before_reads`` at step 6
+   * - ``spill-4``
+     - ``spill`` ``bmc``
+     - Clients are taken past a held K/V store, so a spill read overtakes a
+       held K/V store into its rows
+     - FAIL, ``a_kv_store_before_reads`` at step 6
    * - ``dma_rd-1``
      - ``dma_rd`` prove
      - Beats follow the arbiter grant instead of the burst record
@@ -1319,9 +1356,8 @@ write is still seen by any read taken in a later cycle, and with no
 contention a stream still moves a beat per cycle with the same 3-cycle read
 latency. ``job_cycles`` of ``syn_stress``, ``ref_lat150``, ``syn_bp_lat150``,
 ``ref_c32_slide_kv`` and ``cut_t32`` came out exactly as before it. The spill
-proof sees requests after the hold stage, so one case is assumed rather than
-proved there: an F-store write taken in the same cycle as the spill and then
-held. ``sn_cmd`` never issues the two together.
+proof states its client rules on the ports and covers the hold stage (see
+"Spill guard").
 
 Netlist X check
 ~~~~~~~~~~~~~~~

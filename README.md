@@ -126,7 +126,7 @@ make lint test elab
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,788, no exclusions | `make coverage` |
 | RTL branches covered | 90% | 95.9% of 1,848, no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 23 of 23 | `make coverage` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 17 of 17 deliberate test bugs fail their task | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 19 of 19 deliberate test bugs fail their task | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
@@ -175,6 +175,5 @@ head_sample, rope, rnd, nrm and spm have not been laid out (see Known issues).
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window, about 80M cycles) is in the list but has not run, because at the 9,800 cycles a second measured on the loaded machine it needs about 2.3 hours. Scoring with the maximum image ran at C = 64 (`acc_max_score_c64`, windows ending at 64 and 80, passed) and C = 16 |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
-| Spill proof assumption | Since the scratchpad holds a request that loses its region, the spill proof of `make formal` sees requests after the hold stage, and one case is assumed rather than proved: an F-store write taken in the same cycle as the spill and then held. `sn_cmd` never issues the two together, and in simulation `sn_spm_chk` asserts that no F-store write is offered while a spill is open, but the proof does not cover it |
 | Top-level gaps | No top-level test writes a W1C bit in the cycle a new `IRQ_STATUS` bit or error is set (only the csr unit test does), checks the exact values of `CNT_CYCLES`, `CNT_BITLINEAR` and `CNT_BUSY` or their high words, reaches 16 outstanding reads, or scores with P = 65,535 |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
