@@ -266,31 +266,53 @@ error injection and reset handling, not the design.
 Interrupt races, counters and outstanding reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``RACE register data address offset`` line of ``apb.txt`` writes ``data`` to
-the register so that the write is taken exactly ``offset`` cycles after the AW
-handshake of the burst at ``address``, the status block of the job just
-started. The program enables only the raced bit onto ``irq``, so the rise of
-``irq`` tells the testbench in which cycle the engine set the bit. The
-specification has ``irq`` follow ``IRQ_STATUS`` with no lag, but the test does
-not assume it. It takes the lag (0 or 1 cycle) from the races in which ``irq``
-was already high when the write was taken, and all of them must agree. A bit
-set before the write edge must be cleared, and one set at or after it must
-stay set. A test fails unless at least one of its races falls
-on the edge that set the bit, so a sweep that misses it cannot pass. If the
-write wins in that cycle, the job completes with ``irq`` never raised, which
-fails too.
+With ``+cycle_check`` the testbench keeps its own copy of ``STATUS``,
+``RING_HEAD``, ``IRQ_STATUS`` and ``CNT_CYCLES``, built only from what it sees
+at the ports: the APB writes, the descriptor requests on AR, and the status
+write of each job with its code and its write response. It follows the
+Completion and Counters sections of the interface specification. A doorbell
+in access cycle t starts ``BUSY`` in cycle t + 2 when the engine is enabled
+and idle. The last ``BUSY`` cycle is the second after the status write
+response, or the fourth when the response is SLVERR or DECERR, and the next
+job can start no earlier than the third cycle after that, which leaves the
+two idle cycles of a back-to-back pair. The testbench then checks the
+following:
 
-With ``+counter_check`` the testbench reads the counters at the end and
-checks three of them. ``CNT_CYCLES`` must lie between two bounds taken at the
-ports. The lower bound adds up, for every job, the cycles from the first one
-with its descriptor request on AR to the one with its status write response,
-because the job is in progress in all of them. The upper bound adds up the
-cycles from each doorbell write to the first ``STATUS`` read that returns
-idle, so these tests start every job with a doorbell and poll ``STATUS``
-after the interrupt. ``CNT_BUSY`` must equal ``busy_cycles`` of ``meta.txt``,
+- every ``STATUS`` read returns the ``BUSY`` and ``PENDING`` of its access
+  cycle, and every ``RING_HEAD`` read the head of its access cycle
+- ``irq`` equals ``IRQ_STATUS & IRQ_ENABLE`` in every cycle, with the job's
+  bits set on its last ``BUSY`` edge (``DONE`` for code OK, ``ERROR`` for any
+  other code or a failed status write), so it rises in the next cycle
+- the first descriptor ``arvalid`` of a job started by a doorbell in cycle t
+  comes in cycle t + 5, and no descriptor is requested while ``BUSY`` is 0
+- ``CNT_CYCLES`` read at the end equals the copy exactly, with ``CNT_CLEAR``
+  zeroing the copy at the end of its access cycle
+
+Abort is not modelled, so a test with ``+cycle_check`` must not write
+``ABORT``. Every counter read at the end of a test, with ``+counters`` or
+either check option, must read zero in bits 31:16 of its high word.
+
+A ``RACE register data address offset`` line of ``apb.txt`` writes ``data``
+to ``IRQ_STATUS`` or ``ERR_CODE`` so that the write is taken exactly
+``offset`` cycles after the AW handshake of the burst at ``address``, the
+status block of the job just started. The program enables only the job's
+bit onto ``irq``. From the status write response in cycle b, the job
+completes on edge s = b + 2 (b + 4 after an error response), and ``irq``
+must rise in cycle s + 1, since the specification decodes it without a
+register. A write in cycle s or earlier must leave the new bit or the new
+error in place, and a write in cycle s + 1 or later must clear it. A cleared
+``IRQ_STATUS`` bit must drop ``irq`` from the cycle after the write, and a
+cleared error log must leave ``irq`` high. When the log keeps the error, its
+``ERR_CODE`` must hold the code of the status block, with ``RING_ERR`` set
+after a failed status write. Each race test fails unless one of its writes
+falls in cycle s and another in cycle s + 1.
+
+With ``+counter_check`` the testbench also runs ``+cycle_check`` and checks
+two more counters. ``CNT_BUSY`` must equal ``busy_cycles`` of ``meta.txt``,
 which ``gen_case.py`` counts from the invocations of the jobs by the rule of
 the interface specification (section Counters). ``CNT_BITLINEAR`` is only
-checked to lie between ``CNT_BUSY`` and ``CNT_CYCLES``.
+checked to lie between ``CNT_BUSY`` and ``CNT_CYCLES``, because its cycles
+cannot be seen at the ports.
 
 ``tb_axi_chk`` fails a test with more than 16 read bursts between the AR
 handshake and the last R beat, and records the largest number seen
@@ -305,39 +327,59 @@ never reaches N.
      - Checks
    * - ``irq_race_done``
      - 12 greedy jobs at L=1, H=1, F=16, V=64, C=2, one doorbell each
-     - ``DONE`` written 2 to 13 cycles after the status AW of each job. In the
-       last run the bit was set in the write cycle at offset 6, and ``irq``
-       followed the register with no lag
+     - ``DONE`` cleared 2 to 13 cycles after the status AW of each job. In the
+       last run the status response came 4 cycles after the AW, so the
+       writes at offsets 6 and 7 fell on the two sides of the completion
    * - ``irq_race_error``
      - 12 BAD_DESCRIPTOR jobs, one doorbell each
-     - The same for ``ERROR``, with the set at offset 6, and the error log
+     - The same for ``ERROR``, with the same two offsets, and the error log
        still holding slot 0 at the end
+   * - ``err_log_race``
+     - 12 BAD_DESCRIPTOR jobs, one doorbell each, with the status writes of
+       slots 6 to 11 answered SLVERR
+     - The log cleared 4 to 9 cycles after the status AW of slots 0 to 5 and
+       6 to 11 cycles after it for slots 6 to 11, and emptied after each
+       job. The completion fell at offset 6 after OKAY and at offset 8 after
+       SLVERR, and each was raced on both sides
    * - ``cnt_score_ref``
      - One scoring window of 19 rows at the reference shape
-     - The counters, with ``CNT_BUSY`` of 9,310
+     - The counters, with ``CNT_CYCLES`` of 111,520 and ``CNT_BUSY`` of 9,310
    * - ``cnt_greedy_kv_slide``
      - Greedy at L=2, H=3, F=80, C=8 with the cache: a prefill of 3 rows,
        five cached decodes and a slid window of 8, with 150 cycles of read
        latency and backpressure
-     - The counters, with ``CNT_BUSY`` of 1,248
+     - The counters, with ``CNT_CYCLES`` of 71,166 and ``CNT_BUSY`` of 1,248
    * - ``cnt_ring_modes``
-     - Sampled, scoring and greedy jobs at C of 8, 2 and 6, one doorbell each
-     - The counters over three jobs, with ``CNT_BUSY`` of 1,120
+     - Sampled, scoring and greedy jobs at C of 8, 2 and 6. The second and
+       third doorbells come while the first job runs, so the jobs run back
+       to back
+     - The counters over three jobs, with ``CNT_CYCLES`` of 82,410 and
+       ``CNT_BUSY`` of 1,120
    * - ``axi_reads_16``
      - Greedy at the reference shape with 150 cycles of read latency
-     - 16 read bursts outstanding at some point, never 17
+     - 16 read bursts outstanding at some point, never 17, and the
+       ``+cycle_check`` rules
    * - ``score_p65535``
      - Scoring with P = 65,535 at L=1, H=1, F=16, V=64, C=4, token 9 set to 64
-     - BAD_TOKEN with detail 9 in the fourth window, ``SCORED`` of 8 and the
-       logits of the first three windows
+     - BAD_TOKEN with detail 9 in the fourth window, ``SCORED`` of 8, the
+       logits of the first three windows, and the ``+cycle_check`` rules
 
-In the last run the ``CNT_CYCLES`` bounds were 8 cycles apart for one job
-(111,515 to 111,523 in ``cnt_score_ref``) and 30 apart for the three jobs of
-``cnt_ring_modes``, so an error of a few cycles at the start or end of a job
-can pass. The high words of the counters stay zero in these tests, since
-none gets near 2^32 cycles or bytes. ``score_p65535`` reaches neither the
-last window nor a row index above 7, because scoring all 65,534 rows would
-take millions of cycles.
+``+cycle_check`` also runs in ``ring_status_slverr`` (two zero descriptors
+posted by one doorbell, the first status write answered SLVERR),
+``audit_status_fail_detail`` (two BAD_TRIT jobs, the first status write
+answered SLVERR) and ``audit_cnt_cycles``. We showed that these checks can
+fail by running them on a copy of the testbench with one expectation moved
+by one cycle at a time, either way: the last ``BUSY`` cycle, the first, the
+descriptor ``arvalid``, the two idle cycles between jobs, the completion
+edge of the races, and ``irq`` one cycle late. Each of the 22 runs failed,
+as did one that expected ones in bits 31:16 of the high words, and the same
+copy with nothing moved passed. A moved end of a job is caught
+by the ``irq`` check before the counters are read, and a moved gap between
+jobs by ``CNT_CYCLES`` (82,408 against 82,410 in ``cnt_ring_modes``).
+
+The high words of the counters stay zero in these tests, since none gets
+near 2^32 cycles or bytes, so bits 47:32 are only seen at zero. ``score_p65535`` reaches neither the last window nor a row index
+above 7, because scoring all 65,534 rows would take millions of cycles.
 
 Unit testbenches
 ----------------

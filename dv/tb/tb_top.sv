@@ -31,6 +31,8 @@ module tb_top
   localparam logic [11:0] REG_ERR_DETAIL = 12'h02C;
   localparam logic [11:0] REG_ERR_SLOT = 12'h030;
   localparam logic [11:0] REG_COUNTERS = 12'h040;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [7:0] CODE_OK = 8'd1;
   localparam int RESET_CYCLES = 4;
   localparam int APB_TIMEOUT = 64;
   localparam int MISMATCH_PRINTS = 50;
@@ -345,11 +347,6 @@ module tb_top
     read_data = prdata;
     error = pslverr;
     ok = 1'b1;
-    if (!write && !error && address == REG_STATUS && read_data[1:0] == 2'b00 && doorbell_edge >= 0)
-    begin
-      job_cycles_high += cycle - longint'(doorbell_edge);
-      doorbell_edge = -1;
-    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -466,48 +463,32 @@ module tb_top
     end
   end
 
-  // CNT_CYCLES bracket
-
-  // Cycles are numbered by their closing clock edge. A job is certainly in
-  // progress from the edge that first sees its descriptor request on AR to the
-  // edge of its status write response. It can be in progress only after the
-  // edge of a doorbell write and before the edge of a STATUS read that returns
-  // idle, so jobs must start from a doorbell.
-  longint unsigned job_cycles_low = 0;
-  longint unsigned job_cycles_high = 0;
-  longint descriptor_request = -1;
-  longint doorbell_edge = -1;
-
   function automatic bit descriptor_address(logic [31:0] address);
     longint offset = longint'(address) - longint'(ring_base);
     return offset >= 0 && offset < 64 * longint'(ring_size) && offset % 64 < 48;
   endfunction
 
-  function automatic void clear_bracket();
-    job_cycles_low = 0;
-    job_cycles_high = 0;
-    descriptor_request = -1;
-    doorbell_edge = -1;
-  endfunction
+  // IRQ_STATUS and error log clears against the completion
 
-  always @(posedge clk) begin
-    if (!rst_n) clear_bracket();
-    else if (arvalid && descriptor_request < 0 && descriptor_address(araddr))
-      descriptor_request = longint'(cycle);
-  end
-
-  // IRQ_STATUS clear against a setting event
-
-  // A RACE line writes IRQ_STATUS in a chosen cycle after the status write of
-  // a job, with only the raced bit enabled onto irq. Whether irq is a flop
-  // after the register or follows it directly is not specified, so its lag
-  // (0 or 1 cycle) is taken from the races where the bit was already set.
+  // A RACE line writes IRQ_STATUS or ERR_CODE in a chosen cycle after the
+  // status write of a job, with only the job's bit enabled onto irq. The job
+  // completes two cycles after its status write response, or four after an
+  // error response, and irq follows in the next cycle.
   typedef struct {
+    logic [11:0] register;
     longint write_edge;
+    longint response_edge;
+    logic [1:0] response;
     longint first_high;
     longint last_high;
+    longint watch_end;
     bit kept;
   } race_t;
+
+  longint status_response_edge = -1;
+  logic [1:0] status_response = RESP_OKAY;
+  logic [7:0] status_response_code = '0;
+  logic [31:0] status_response_address = '0;
 
   race_t races[$];
   bit race_watch = 1'b0;
@@ -576,16 +557,12 @@ module tb_top
                 address[11:0],
                 data
             );
-          if (address[11:0] == REG_RING_TAIL) begin
-            doorbell_cycle = cycle;
-            if (doorbell_edge < 0) doorbell_edge = longint'(cycle) - 1;
-          end
+          if (address[11:0] == REG_RING_TAIL) doorbell_cycle = cycle;
           if (address[11:0] == REG_RING_BASE) ring_base = {data[31:6], 6'h0};
           if (address[11:0] == REG_RING_SIZE) ring_size = data[15:0];
           if (address[11:0] == REG_CTRL && data[2]) begin
             read_mark  = memory.bytes_read;
             write_mark = memory.bytes_written;
-            clear_bracket();
           end
         end
       end
@@ -741,6 +718,11 @@ module tb_top
         end
         status_address = 32'(hex_value(words[3]));
         offset = decimal_value(words[4]);
+        if (address[11:0] != REG_IRQ_STATUS && address[11:0] != REG_ERR_CODE) begin
+          fail($sformatf("%s: only IRQ_STATUS and ERR_CODE can be raced", where));
+          ok = 1'b0;
+          return;
+        end
         if (offset < 2) begin
           fail($sformatf("%s: the write needs two cycles after the status write", where));
           ok = 1'b0;
@@ -774,17 +756,39 @@ module tb_top
 
         wait_cycles(RACE_SETTLE);
         race_watch = 1'b0;
-        apb_read(REG_IRQ_STATUS, value, done);
+        race.watch_end = longint'(cycle) - 1;
+        apb_read(address[11:0], value, done);
         if (!done) begin
           ok = 1'b0;
           return;
         end
+        if (status_response_address != status_address ||
+            status_response_edge <= longint'(aw_watch_cycle)) begin
+          fail($sformatf(
+               "%s: the status write got no response within %0d cycles", where, RACE_SETTLE));
+          ok = 1'b0;
+          return;
+        end
+        race.register = address[11:0];
+        race.response_edge = status_response_edge;
+        race.response = status_response;
         race.first_high = race_first;
         race.last_high = race_last;
         race.kept = (value & data) != 0;
+        if (race.register == REG_ERR_CODE && race.kept &&
+            value[8:0] != {status_response != RESP_OKAY, status_response_code})
+          fail($sformatf(
+               "%s: ERR_CODE %08h, the status write carried code %0d with response %0d",
+               where,
+               value,
+               status_response_code,
+               status_response
+               ));
         races.push_back(race);
-        $display("[tb] race: write at edge %0d, irq high from %0d to %0d, bit %0s",
-                 race.write_edge, race.first_high, race.last_high, race.kept ? "kept" : "cleared");
+        $display(
+            "[tb] race: %03h written at edge %0d, status response %0d at %0d, irq high from %0d to %0d, %0s",
+            race.register, race.write_edge, race.response, race.response_edge, race.first_high,
+            race.last_high, race.kept ? "kept" : "cleared");
       end
 
       default: begin
@@ -973,9 +977,174 @@ module tb_top
     logic [31:0] address;
     int unsigned beats;
     bit status;
+    logic [7:0] code;
   } write_burst_t;
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
+  // BUSY, RING_HEAD and irq from the ports
+
+  // With +cycle_check the testbench keeps its own STATUS, RING_HEAD,
+  // IRQ_STATUS and CNT_CYCLES from the APB accesses and the status write
+  // responses, by the completion and counter rules of the interface
+  // specification, and compares every STATUS and RING_HEAD read and irq in
+  // every cycle. ABORT is not modelled, so these tests must not use it.
+  localparam int PORT_REPORTS = 4;
+
+  bit cycle_check = 1'b0;
+  bit port_busy = 1'b0;
+  logic [15:0] port_head = '0;
+  logic [15:0] port_tail = '0;
+  logic [15:0] port_size = '0;
+  bit port_enable = 1'b0;
+  logic [1:0] port_irq_status = '0;
+  logic [1:0] port_irq_enable = '0;
+  logic [1:0] port_irq_set = '0;
+  longint port_first = -1;
+  longint port_last = -1;
+  longint port_idle_from = 0;
+  longint port_idle_doorbell = -1;
+  bit port_doorbell_start = 1'b0;
+  bit port_descriptor_seen = 1'b0;
+  longint unsigned port_cycles = 0;
+  int unsigned port_jobs = 0;
+  int unsigned port_doorbell_jobs = 0;
+  int unsigned port_reports = 0;
+
+  function automatic void port_fail(string reason);
+    if (port_reports >= PORT_REPORTS) return;
+    port_reports++;
+    fail(reason);
+  endfunction
+
+  function automatic void port_reset();
+    port_busy = 1'b0;
+    port_head = '0;
+    port_tail = '0;
+    port_size = '0;
+    port_enable = 1'b0;
+    port_irq_status = '0;
+    port_irq_enable = '0;
+    port_irq_set = '0;
+    port_first = -1;
+    port_last = -1;
+    port_idle_from = 0;
+    port_idle_doorbell = -1;
+    port_descriptor_seen = 1'b0;
+    port_cycles = 0;
+  endfunction
+
+  // One clock edge, closing cycle c. Everything sampled here is the value of
+  // cycle c, and what changes at the edge is applied last.
+  function automatic void port_step(bit response, logic [1:0] resp, logic [7:0] code);
+    longint c = longint'(cycle);
+    bit access = psel && penable && pready;
+    bit idle;
+    logic [1:0] expected;
+    logic [1:0] clear;
+
+    // reads and irq of cycle c
+    if (access && !pwrite && paddr == REG_STATUS) begin
+      expected = {port_head != port_tail, port_busy};
+      if (prdata[1:0] != expected)
+        port_fail($sformatf(
+                  "STATUS read in cycle %0d gave BUSY %0b PENDING %0b, the ports give %0b %0b",
+                  c,
+                  prdata[0],
+                  prdata[1],
+                  expected[0],
+                  expected[1]
+                  ));
+    end
+    if (access && !pwrite && paddr == REG_RING_HEAD && prdata[15:0] != port_head)
+      port_fail(
+          $sformatf(
+          "RING_HEAD read in cycle %0d gave %0d, the ports give %0d", c, prdata[15:0], port_head));
+    if (irq !== ((port_irq_status & port_irq_enable) != 0))
+      port_fail($sformatf(
+                "irq %0b in cycle %0d, IRQ_STATUS %02b and IRQ_ENABLE %02b give %0b",
+                irq,
+                c,
+                port_irq_status,
+                port_irq_enable,
+                !irq
+                ));
+    if (port_busy) port_cycles++;
+
+    // descriptor request
+    if (arvalid && descriptor_address(araddr) && !port_descriptor_seen) begin
+      if (!port_busy) begin
+        port_fail($sformatf("descriptor request at %08h in cycle %0d, STATUS.BUSY is 0", araddr, c
+                  ));
+      end else if (port_doorbell_start) begin
+        port_doorbell_jobs++;
+        if (c != port_first + 3)
+          port_fail($sformatf(
+                    "descriptor arvalid first in cycle %0d, the doorbell in %0d gives %0d",
+                    c,
+                    port_first - 2,
+                    port_first + 3
+                    ));
+      end
+      port_descriptor_seen = 1'b1;
+    end
+
+    // status write response: the last BUSY cycle follows 2 or 4 cycles later
+    if (response) begin
+      port_irq_set = code == CODE_OK ? 2'b01 : 2'b10;
+      if (resp != RESP_OKAY) port_irq_set |= 2'b10;
+      if (!port_busy || port_last >= 0)
+        port_fail($sformatf("status write response in cycle %0d with no job waiting for one", c));
+      else port_last = c + (resp == RESP_OKAY ? 2 : 4);
+    end
+
+    // completion, or a slot taken on the register values of cycle c
+    clear = access && pwrite && pstrb == 4'hF && paddr == REG_IRQ_STATUS ? pwdata[1:0] : 2'b00;
+    idle  = !port_busy;
+    if (port_busy && c == port_last) begin
+      port_irq_status = (port_irq_status & ~clear) | port_irq_set;
+      port_busy = 1'b0;
+      port_head = port_size == 0 ? '0 : 16'((32'(port_head) + 1) % 32'(port_size));
+      port_idle_from = c + 2;
+      port_last = -1;
+      port_jobs++;
+      if (!port_descriptor_seen)
+        port_fail($sformatf("job ending in cycle %0d read no descriptor", c));
+      port_descriptor_seen = 1'b0;
+    end else begin
+      port_irq_status &= ~clear;
+      if (!port_busy && c >= port_idle_from && port_enable && port_head != port_tail) begin
+        port_busy = 1'b1;
+        port_first = c + 1;
+        port_doorbell_start = port_idle_doorbell == c - 1;
+        port_descriptor_seen = 1'b0;
+      end
+    end
+
+    // APB write taken at this edge
+    if (access && pwrite && pstrb == 4'hF) begin
+      case (paddr)
+        REG_CTRL: begin
+          if (pwdata[1]) port_fail("ABORT written under +cycle_check, which does not model it");
+          port_enable = pwdata[0];
+          if (pwdata[2]) port_cycles = 0;
+        end
+        REG_RING_BASE, REG_RING_SIZE: begin
+          if (!port_enable && idle) begin
+            if (paddr == REG_RING_SIZE) port_size = pwdata[15:0];
+            port_head = '0;
+            port_tail = '0;
+          end
+        end
+        REG_RING_TAIL: begin
+          if (pwdata[15:0] < port_size) begin
+            port_tail = pwdata[15:0];
+            if (idle) port_idle_doorbell = c;
+          end
+        end
+        REG_IRQ_ENABLE: port_irq_enable = pwdata[1:0];
+        default: ;
+      endcase
+    end
+  endfunction
 
   job_t jobs[$];
   bit job_closed[int];
@@ -1133,7 +1302,11 @@ module tb_top
     longint unsigned pending;
     logic [31:0] line;
     logic [15:0] strobe;
+    bit status_answered;
+    logic [7:0] status_code;
 
+    status_answered = 1'b0;
+    status_code = '0;
     if (!rst_n) begin
       writes_open.delete();
       writes_waiting.delete();
@@ -1144,6 +1317,7 @@ module tb_top
       answered_okay.delete();
       answered_error.delete();
       job_closed.delete();
+      port_reset();
     end else begin
 
       // the status block waits for every data write response
@@ -1169,12 +1343,14 @@ module tb_top
           );
         check_closed(awaddr, int'(awlen) + 1);
         if (slot >= 0 && job_of_slot(slot) >= 0) job_closed[slot] = 1'b1;
-        writes_open.push_back('{address: awaddr, beats: int'(awlen) + 1, status: slot >= 0});
+        writes_open.push_back('{address: awaddr, beats: int'(awlen) + 1, status: slot >= 0,
+                              code: '0});
         if (slot < 0) data_writes_open++;
       end
 
       if (wvalid && wready && writes_open.size() != 0) begin
         check_strobes(writes_open[0].address + 32'(16 * write_beat), wstrb);
+        if (write_beat == 0) writes_open[0].code = wdata[7:0];
         beat_lines.push_back(writes_open[0].address + 32'(16 * write_beat));
         beat_strobes.push_back(wstrb);
         write_beat++;
@@ -1188,9 +1364,13 @@ module tb_top
       if (bvalid && bready && writes_waiting.size() != 0) begin
         burst = writes_waiting.pop_front();
         if (!burst.status) data_writes_open--;
-        if (burst.status && descriptor_request >= 0) begin
-          job_cycles_low += cycle - descriptor_request + 1;
-          descriptor_request = -1;
+        if (burst.status) begin
+          status_answered = 1'b1;
+          status_code = burst.code;
+          status_response_edge = longint'(cycle);
+          status_response = bresp;
+          status_response_code = burst.code;
+          status_response_address = burst.address;
         end
         if (log_writes)
           $display(
@@ -1213,6 +1393,8 @@ module tb_top
             ) ? answered_error[line[31:4]] : 16'h0) | strobe;
         end
       end
+
+      if (cycle_check) port_step(status_answered, bresp, status_code);
     end
   end
 
@@ -1404,84 +1586,61 @@ module tb_top
     if (written == 0) fail("no K/V record line was written");
   endfunction
 
-  // IRQ_STATUS races
+  // IRQ_STATUS and error log races
 
-  // A bit set at edge S shows on irq from edge S + 1 + lag. A write at edge E
-  // after S clears it, and one at or before S must leave it set. At least one
-  // race has to fall on S itself.
+  // The completion edge S is the last BUSY cycle, and irq is high from cycle
+  // S + 1. A write in cycle S or before leaves the new bit or error, one in a
+  // later cycle clears it. A cleared IRQ_STATUS bit drops irq in the next
+  // cycle, and a cleared log leaves irq alone. Both sides of S must be raced.
   function automatic void check_races();
-    longint lag = -1;
-    int collisions = 0;
+    int on_edge = 0;
+    int after_edge = 0;
     foreach (races[i]) begin
-      if (races[i].first_high < 0) begin
+      race_t race = races[i];
+      longint set_edge = race.response_edge + (race.response == RESP_OKAY ? 2 : 4);
+      bit expect_kept = race.write_edge <= set_edge;
+      bit clears_irq = race.register == REG_IRQ_STATUS && !expect_kept;
+      string where = $sformatf("race of %03h at edge %0d", race.register, race.write_edge);
+      if (race.write_edge == set_edge) on_edge++;
+      if (race.write_edge == set_edge + 1) after_edge++;
+      if (race.first_high != set_edge + 1)
         fail($sformatf(
-             "race at edge %0d: irq never rose, bit %0s",
-             races[i].write_edge,
-             races[i].kept ? "kept" : "cleared"
+             "%s: irq rose in cycle %0d, the status response in %0d gives %0d",
+             where,
+             race.first_high,
+             race.response_edge,
+             set_edge + 1
              ));
-        return;
-      end
-      if (races[i].first_high > races[i].write_edge) continue;
-      if (lag >= 0 && races[i].last_high - races[i].write_edge != lag) begin
+      else if (clears_irq && race.last_high != race.write_edge)
         fail($sformatf(
-             "race at edge %0d: irq fell %0d edges after the write, earlier %0d",
-             races[i].write_edge,
-             races[i].last_high - races[i].write_edge,
-             lag
+             "%s: irq high until cycle %0d, the write clears it after cycle %0d",
+             where,
+             race.last_high,
+             race.write_edge
              ));
-        return;
-      end
-      lag = races[i].last_high - races[i].write_edge;
-    end
-    if (lag < 0) begin
-      fail("no race wrote after its bit was set, so the lag of irq is unknown");
-      return;
-    end
-    if (lag > 1) begin
-      fail($sformatf("irq fell %0d edges after the clearing write", lag));
-      return;
-    end
-
-    foreach (races[i]) begin
-      longint set_edge = races[i].first_high - 1 - lag;
-      bit expect_kept = set_edge >= races[i].write_edge;
-      if (set_edge == races[i].write_edge) collisions++;
-      if (!expect_kept && races[i].kept == expect_kept &&
-          races[i].last_high != races[i].write_edge + lag)
+      else if (!clears_irq && race.last_high != race.watch_end)
+        fail($sformatf("%s: irq fell after cycle %0d", where, race.last_high));
+      if (race.kept != expect_kept)
         fail($sformatf(
-             "race at edge %0d: irq high until edge %0d, not cleared by the write",
-             races[i].write_edge,
-             races[i].last_high
-             ));
-      if (races[i].kept != expect_kept)
-        fail($sformatf(
-             "race at edge %0d: bit set at edge %0d (irq lag %0d) and %0s, expected %0s",
-             races[i].write_edge,
+             "%s: completion at edge %0d and %0s, expected %0s",
+             where,
              set_edge,
-             lag,
-             races[i].kept ? "kept" : "cleared",
+             race.kept ? "kept" : "cleared",
              expect_kept ? "kept" : "cleared"
              ));
     end
-    $display("METRIC irq_lag=%0d", lag);
-    $display("METRIC race_collisions=%0d", collisions);
-    if (collisions == 0) fail("no race wrote in the cycle its bit was set");
+    $display("METRIC race_on_edge=%0d", on_edge);
+    $display("METRIC race_after_edge=%0d", after_edge);
+    if (on_edge == 0) fail("no race wrote in the last BUSY cycle of its job");
+    if (after_edge == 0) fail("no race wrote in the cycle after the last BUSY cycle of its job");
   endfunction
 
   // end of test
 
-  // CNT_CYCLES inside the bracket taken at the ports, CNT_BUSY equal to the
-  // case's count of tile and row slice products, and CNT_BITLINEAR between them
+  // CNT_CYCLES equal to the BUSY cycles taken at the ports, CNT_BUSY equal to
+  // the case's count of tile and row slice products, and CNT_BITLINEAR between
   function automatic void check_counters(longint unsigned cycles, longint unsigned bitlinear,
                                          longint unsigned busy);
-    $display("METRIC cnt_cycles_low=%0d", job_cycles_low);
-    $display("METRIC cnt_cycles_high=%0d", job_cycles_high);
-    if (doorbell_edge >= 0) fail("no STATUS read returned idle after the last doorbell");
-    if (descriptor_request >= 0) fail("a descriptor request has no status write response");
-    if (job_cycles_low == 0) fail("no job ran since the counters were cleared");
-    if (cycles < job_cycles_low || cycles > job_cycles_high)
-      fail($sformatf(
-           "CNT_CYCLES %0d, the ports give %0d to %0d", cycles, job_cycles_low, job_cycles_high));
     if (busy_expected < 0) fail("meta.txt gives no busy_cycles");
     else if (busy != longint'(busy_expected))
       fail($sformatf("CNT_BUSY %0d, the case gives %0d", busy, busy_expected));
@@ -1503,6 +1662,8 @@ module tb_top
       if (!ok) return;
       counts[i] = {high[15:0], low};
       $display("METRIC %s=%0d", names[i], counts[i]);
+      if (high[31:16] != 0)
+        fail($sformatf("%s high word %08h, bits 31:16 must read zero", names[i], high));
     end
     if (counts[3] != memory.bytes_read - read_mark)
       fail($sformatf(
@@ -1510,6 +1671,15 @@ module tb_top
     if (counts[4] != memory.bytes_written - write_mark)
       fail($sformatf(
            "CNT_WR_BYTES %0d, the memory saw %0d", counts[4], memory.bytes_written - write_mark));
+    if (cycle_check) begin
+      $display("METRIC port_busy_cycles=%0d", port_cycles);
+      $display("METRIC port_jobs=%0d", port_jobs);
+      $display("METRIC port_doorbell_jobs=%0d", port_doorbell_jobs);
+      if (port_jobs == 0) fail("no job completed under +cycle_check");
+      if (port_busy) fail("a job is still in progress at the counter read");
+      if (counts[0] != port_cycles)
+        fail($sformatf("CNT_CYCLES %0d, the ports give %0d", counts[0], port_cycles));
+    end
     if (counter_check) check_counters(counts[0], counts[1], counts[2]);
   endtask
 
@@ -1576,6 +1746,11 @@ module tb_top
     void'($value$plusargs("min_reads_open=%d", min_reads_open));
     if ($test$plusargs("counter_check")) begin
       counter_check = 1'b1;
+      cycle_check   = 1'b1;
+      read_counters = 1'b1;
+    end
+    if ($test$plusargs("cycle_check")) begin
+      cycle_check   = 1'b1;
       read_counters = 1'b1;
     end
     $display("[tb] case %s, build C=%0d H=%0d F=%0d P_ROPE=%0d", case_dir, C_CAP, H_CAP, F_CAP,
