@@ -5,7 +5,8 @@ import argparse
 import re
 import sys
 
-PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
+from netlist_ports import pin, read_ports
+
 CONTROL_ENDINGS = (
     "valid", "ready", "req", "request", "done", "irq", "busy", "ack", "start", "complete",
     "abort", "enable", "err", "error", "last", "stall", "grant", "flush", "clear", "active",
@@ -15,37 +16,13 @@ RESET_CYCLES = 8
 CHECK_CYCLES = 32
 
 
-def read_ports(netlist, top):
-    ports = []
-    inside = False
-    with open(netlist) as text:
-        for line in text:
-            if re.match(rf"^\s*module\s+{re.escape(top)}\s*\(", line):
-                inside = True
-                continue
-            if not inside:
-                continue
-            if re.match(r"^\s*endmodule", line):
-                break
-            match = PORT.match(line)
-            if match:
-                direction, msb, lsb, name = match.groups()
-                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
-                ports.append((direction, name, width))
-    return ports
-
-
-def plain(name):
-    return name.lstrip("\\")
-
-
 def is_control(name):
-    last = re.split(r"[._]", plain(name))[-1].lower()
+    last = re.split(r"[._]", name)[-1].lower()
     return last.endswith(CONTROL_ENDINGS)
 
 
 def signal(name):
-    return "p_" + re.sub(r"\W", "_", plain(name))
+    return "p_" + re.sub(r"\W", "_", name)
 
 
 def write_bench(ports, top, path, half_period):
@@ -54,7 +31,7 @@ def write_bench(ports, top, path, half_period):
     lines = ["`timescale 1ns/10ps", "module tb_xcheck;"]
     lines += ["  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
     for direction, name, width in ports:
-        if plain(name) in ("clk", "rst_n"):
+        if name in ("clk", "rst_n"):
             continue
         kind = "reg" if direction == "input" else "wire"
         init = f" = {width}'d0" if direction == "input" else ""
@@ -64,9 +41,8 @@ def write_bench(ports, top, path, half_period):
     lines.append("")
     connections = []
     for _, name, _ in ports:
-        target = plain(name) if plain(name) in ("clk", "rst_n") else signal(name)
-        pin = f"{name} " if name.startswith("\\") else name
-        connections.append(f"      .{pin}({target})")
+        target = name if name in ("clk", "rst_n") else signal(name)
+        connections.append(f"      .{pin(name)}({target})")
     lines.append(f"  {top} dut (")
     lines.append(",\n".join(connections))
     lines.append("  );")
@@ -76,7 +52,7 @@ def write_bench(ports, top, path, half_period):
     lines.append("  task automatic check_outputs;")
     for name in controls:
         lines.append(f"    if (^{signal(name)} === 1'bx) begin")
-        lines.append(f'      $display("X on {plain(name)} at %0t: %b", $time, {signal(name)});')
+        lines.append(f'      $display("X on {name} at %0t: %b", $time, {signal(name)});')
         lines.append("      unknown += 1;")
         lines.append("    end")
     lines.append("  endtask")
@@ -112,8 +88,9 @@ def main():
     parser.add_argument("--half-period", default="1.11")
     args = parser.parse_args()
 
-    ports = read_ports(args.netlist, args.top)
-    names = [plain(name) for _, name, _ in ports]
+    ports = read_ports(open(args.netlist).read(), args.top) or []
+    ports = [(direction, name, 1 if msb is None else abs(msb - lsb) + 1) for direction, name, msb, lsb in ports]
+    names = [name for _, name, _ in ports]
     if "clk" not in names or "rst_n" not in names:
         print(f"xcheck: {args.top} in {args.netlist} has no clk and rst_n ports")
         return 1
@@ -121,7 +98,7 @@ def main():
     if not controls:
         print(f"xcheck: no control outputs found on {args.top}")
         return 1
-    print(f"xcheck: {len(ports)} ports, control outputs: {' '.join(plain(n) for n in controls)}")
+    print(f"xcheck: {len(ports)} ports, control outputs: {' '.join(controls)}")
     return 0
 
 
