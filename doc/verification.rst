@@ -1359,9 +1359,18 @@ to its interface member, and stops elaboration if ``sn_top`` passes a
 parameter value other than the one the netlist was synthesized with. A
 parameter that the flow did not set, such as a layout-only size, was
 synthesized at its RTL default, and the wrapper leaves it out. The
-ASAP7 RVT cell models of the platform are simulated as they are, including the
-sequential UDPs, which Verilator 5.052 accepts. The fakeram instances of the
-netlist run on the project's own macro models.
+combinational ASAP7 RVT cell models of the platform are simulated as they
+are, and the fakeram instances of the netlist run on the project's own macro
+models.
+
+The platform's flop cells are not used. They are sequential UDPs, and
+Verilator 5.052 turns each edge row of a UDP into a clocked block with a
+blocking assignment, in no fixed order within the edge, so a flop can read
+the value that another flop has just taken in the same edge. ``wrap.py``
+therefore leaves the platform's sequential cell file out and compiles the flop
+models of ``dv/gate/cells`` in its place. They update with nonblocking
+assignments like the RTL, and a netlist cell with no model stops the build.
+The netlists of csr, cmd, wld and ffn use DFFHQx4 as their only flop.
 
 The bound checkers of the unit and of its submodules are left out of that
 build, because the modules they bind to are no longer inside it. The
@@ -1379,22 +1388,24 @@ unit. Like ``make pnr``, the target is outside CI.
 ``GATE_VFLAGS`` passes extra Verilator flags to the build. By default it sets
 the C++ optimization of the model to ``-O0``, because at the default ``-Os``
 the compiler took most of a build (651 of 698 s for cmd). The test then runs
-several times slower, and for the largest units run so far it takes longer
-than the build.
+several times slower. With the platform's UDP flops the run took longer than
+the build for the largest units, and the flop models cut the wld run from
+404 s to 46 s.
 
-The netlists of csr, cmd, dma, ffn and nrm were synthesized from the tree
-before this round's layout-size changes. The RTL of csr and cmd has not
-changed since, while dma, ffn and nrm have (layout-only parameters, their
-flags gated with valid, and the ffn and nrm queues). wld was run on this
-tree. On the earlier tree it failed the same way, with every logit of row 0
-wrong as well (index 0 is -3,916 expected and -619 written).
+csr, cmd, dma and nrm ran with the platform's UDP flops, on netlists
+synthesized from the tree before this round's layout-size changes, and have
+not been rerun with the flop models. The RTL of csr and cmd has not changed
+since, while dma and nrm have (layout-only parameters, their flags gated with
+valid, and the nrm queues). wld and ffn were synthesized from this tree and
+ran with the flop models.
 
 The table gives the runs made, on a shared machine with a load of about
 20 on 8 cores, so the times are only a rough guide. Cells are the standard
 cells of the netlist, and the build time is Verilator's own wall time for
 the whole top. At ``-Os`` csr took 244 s to build and 7 s to run, and cmd
-698 s and 21 s. The test takes 67,776 cycles in every run that passed. The
-largest process of any build (ffn) peaked at 2.3 GB.
+698 s and 21 s. The test took 67,776 cycles in the passing runs on the
+earlier tree and takes 67,854 on this one, as on the RTL cut build. The
+largest process of the earlier builds (ffn) peaked at 2.3 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1421,40 +1432,36 @@ largest process of any build (ffn) peaked at 2.3 GB.
      - Pass
    * - wld
      - 46,794 (8)
-     - 181 s
-     - 404 s
-     - Fail. The first mismatch is token 8 of slot 0, 175 expected and 173
-       written
+     - 192 s
+     - 46 s
+     - Pass
    * - ffn
-     - 95,326 (4)
-     - 545 s
-     - 2,909 s
-     - Fail. The job never completes, and the testbench stops with no
-       interrupt after 231,988 cycles. Nothing of the job is written, so the
-       status block at ``00001030`` still holds the fill pattern
+     - 96,789 (4)
+     - 440 s
+     - 70 s
+     - Pass
    * - nrm
      - 103,334
      - 693 s
      - over 42 min
      - No result. The run was stopped before it ended
 
-The same case passes on the RTL cut build. With the wld netlist in charge it
-also fails with ``+verilator+seed+2`` and with every flop started at zero
-(``+verilator+rand+reset+0``), each time with other wrong values, so the
-result depends on the initial state of the netlist. ``dv/gate/wrap.py
---shadow`` was written to find the divergence. It keeps the RTL of the unit
-in charge and runs the netlist beside it on the same inputs, comparing each
-output at the falling edge once it has agreed with the RTL. In that run the
-test passes, and the only outputs reported are ``dma_rd.req_addr`` and
-``dma_rd.req_words`` at 6,462 ns, where both sides hold values that look
-unreset (an RTL address of ``03615db2``). No other output, ``tile.trits`` and
-``tbl.data`` among them, differed from the RTL after first agreeing with it.
-A logic difference in the netlist therefore does not explain the
-failure, and we suspect an ordering effect between the cell models and the
-RTL around the unit when the netlist drives them. A wrapper that passed
-every port but the clock through a 100 ps delay, as a clock-to-output time
-would, made the wld run hang instead (no interrupt after 231,988 cycles), so
-that wrapper was not kept. The cause has not been found.
+Before the flop models, the wld netlist failed this test (token 8 of slot 0
+was 173 where 175 is expected) and the ffn netlist of an earlier tree never
+completed its job, while csr, cmd and dma passed. Two options of ``wrap.py``
+found the cause. ``--trace`` prints every port of the unit once a cycle, and
+``--rtl`` puts the unit's own RTL in the same wrapper for a reference run. With
+the platform's UDP flops, the wld trace first parts from the RTL trace in
+cycle 117 after reset, at the first beat of the first table load, where
+``tbl.index`` is 1 instead of 0. In the generated C++ the block of the
+``tbl_index`` flops in ``sn_wld_tbl`` runs after the block of the ``index``
+counter flops, so it copies the counter's new value and every table entry
+lands one place late. With the flop models the same run passes, and its trace
+matches the RTL trace in every cycle of the run, with each data port
+compared while its valid is high. An earlier run with ``--shadow``, where the
+RTL of the unit drives the system and the netlist runs beside it on the same
+inputs, had shown no such difference, which we put down to the order of the
+blocks changing with the build.
 
 To check that a run really goes through the netlist, one cell of a copy of
 the csr netlist was changed by hand (the AO21 that drives the flop of
