@@ -1450,18 +1450,22 @@ Before the flop models, the wld netlist failed this test (token 8 of slot 0
 was 173 where 175 is expected) and the ffn netlist of an earlier tree never
 completed its job, while csr, cmd and dma passed. Two options of ``wrap.py``
 found the cause. ``--trace`` prints every port of the unit once a cycle, and
-``--rtl`` puts the unit's own RTL in the same wrapper for a reference run. With
-the platform's UDP flops, the wld trace first parts from the RTL trace in
-cycle 117 after reset, at the first beat of the first table load, where
+``--rtl`` puts the unit's own RTL in the same wrapper for a reference run.
+With the platform's UDP flops, the wld trace first parts from the RTL trace
+in cycle 117 after reset, at the first beat of the first table load, where
 ``tbl.index`` is 1 instead of 0. In the generated C++ the block of the
 ``tbl_index`` flops in ``sn_wld_tbl`` runs after the block of the ``index``
 counter flops, so it copies the counter's new value and every table entry
-lands one place late. With the flop models the same run passes, and its trace
-matches the RTL trace in every cycle of the run, with each data port
-compared while its valid is high. An earlier run with ``--shadow``, where the
-RTL of the unit drives the system and the netlist runs beside it on the same
-inputs, had shown no such difference, which we put down to the order of the
-blocks changing with the build.
+lands one place late. An earlier run with ``--shadow``, where the RTL of the
+unit drives the system and the netlist runs beside it on the same inputs,
+had shown no such difference, which we put down to the order of the blocks
+changing with the build. With the flop models the same wld run passes, and
+its trace matches the RTL trace in every cycle, with each data port compared
+while its valid is high.
+
+The ffn netlist of this tree with the UDP flops parts from the RTL in cycle
+6,120, at its first vector write, whose ``vec_wr.word`` is 2 where the RTL
+has 0. That run was stopped there, and with the flop models ffn passes.
 
 To check that a run really goes through the netlist, one cell of a copy of
 the csr netlist was changed by hand (the AO21 that drives the flop of

@@ -171,7 +171,7 @@ head_sample, rope, rnd, nrm and spm have not been laid out (see Known issues).
 | Place and route | `make pnr` passes for csr and cmd. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out in this round. Each layout took about an hour on the shared machine and only one runs at a time. rnd (43,787 cells), nrm (44,399) and spm (54,943) stay above 40,000 cells at their layout sizes |
 | Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper now maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` has not been run again on either build, so the per-unit cells and flops of both builds are not recorded on this tree |
-| Netlist checks | `make pnr-xcheck` passes for all 13 units at their layout sizes. `make gate-test` ran one reference-shape test (`gate_ref_p8`) with one unit's netlist in place of its RTL. wld and ffn, synthesized from this tree, pass with the project's flop models in place of the library's sequential UDPs, which Verilator updates with blocking assignments and which had made wld fail. csr, cmd and dma passed with the UDPs on netlists of the tree before this round's layout-size and X-check changes to dma, and have not been rerun. nrm, head, head_sample, rope, rnd, spm, att and tmx have not run in the top-level test |
+| Netlist checks | `make pnr-xcheck` passes for all 13 units at their layout sizes. `make gate-test` ran one reference-shape test (`gate_ref_p8`) with one unit's netlist in place of its RTL. wld and ffn, synthesized from this tree, pass with the project's flop models in place of the library's sequential UDPs, which Verilator updates with blocking assignments and which had made both fail. csr, cmd and dma passed with the UDPs on netlists of the tree before this round's layout-size and X-check changes to dma, and have not been rerun. nrm, head, head_sample, rope, rnd, spm, att and tmx have not run in the top-level test |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window, about 80M cycles) is in the list but has not run, because at the 9,800 cycles a second measured on the loaded machine it needs about 2.3 hours. Scoring with the maximum image ran at C = 64 (`acc_max_score_c64`, windows ending at 64 and 80, passed) and C = 16 |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
