@@ -414,12 +414,22 @@ module sn_head
     end
   end
 
+  // Best token
+  // An operation without logits reports its done_data too, so the index
+  // starts from reset rather than from whatever the flops power up with.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_id <= '0;
+    end else if (logit_take && (logit_index == '0 || $signed(logit) > best)) begin
+      best_id <= TOKEN_W'(logit_index);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (logit_take) begin
       pack[pack_lane] <= logit;
       if (logit_index == '0 || $signed(logit) > best) begin
         best <= logit;
-        best_id <= TOKEN_W'(logit_index);
       end
     end
   end
