@@ -1038,8 +1038,10 @@ with ``JOBS=3``. The machine was heavily loaded by other flows for the first 50
 minutes, and the three longest tests took about 52 minutes each.
 ``acc_max_score_c64`` was added later and passed on its own in 46 minutes, at
 9,800 cycles a second of wall time on the loaded machine.
-``acc_max_score_c256`` has not run. At that rate its 80M cycles would take
-about 2.3 hours.
+``acc_max_score_c256`` later ran on its own on the previous tree, whose RTL
+differs from this one only in the layout-only parameters of the scratchpad,
+rnd and nrm, the scratchpad checker and the reset of the head's best index. It passed in 102 minutes, with
+82,491,598 cycles, 1,161,294,416 bytes read and 8,388,624 written.
 
 .. list-table::
    :header-rows: 1
@@ -1056,6 +1058,9 @@ about 2.3 hours.
    * - ``acc_l6_score``
      - 27,111,963
      - 52
+   * - ``acc_max_score_c256``
+     - 82,491,598
+     - 102
    * - ``acc_max_score_c64``
      - 26,962,972
      - 46

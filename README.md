@@ -102,7 +102,7 @@ make lint test elab
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 | `make accept` | The customer's acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
 | `make synth` | ASAP7 synthesis of the full build through OpenROAD-flow-scripts, with each unit mapped on its own, and post-synthesis timing at the slow corner (`SYN_BUILD=cut` for the cut build; outside CI, see Known issues) |
-| `make pnr` | The stock OpenROAD flow unit by unit at the layout sizes (the cut build, with fewer lanes, rows or heads for the units past 40,000 cells), from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
+| `make pnr` | The stock OpenROAD flow unit by unit at the layout sizes (the cut build, with fewer lanes, rows or heads for the units past 40,000 cells, and with four blocks laid out as units of their own), from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
 | `make pnr-ports` | The synthesized unit (`UNIT=name`) timed in OpenSTA for paths from an input port to an output port, failing on any path missing from `syn/pnr/port_paths.txt` or slower than its budget (outside CI) |
 | `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset (outside CI) |
 | `make gate-test` | The short reference-shape top-level test of `dv/gate/gate_tests.txt` on the cut build, with one unit's synthesized netlist in place of its RTL, for each unit of `GATE_UNIT` in turn (csr, cmd, dma and wld by default; outside CI) |
@@ -115,8 +115,8 @@ make lint test elab
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (266 tests), with write strobes and K/V records also checked | `make test` |
-| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on the tree before this round's RTL changes (the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues), and `acc_max_score_c64` passed on its own on that tree. `make accept` has not been run on this tree, and `acc_max_score_c256` has never run (see Known issues) | `make accept` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (274 tests), with write strobes, K/V records, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked | `make test` |
+| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
 | The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
@@ -130,9 +130,9 @@ make lint test elab
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
-| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr and cmd pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other ten units were not laid out | `make pnr UNIT=name` |
+| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd and dma pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other twelve pieces were not laid out | `make pnr UNIT=name` |
 
-The `make perf` figures are from this tree's RTL, in one run of all seven jobs. The cached decode step takes 73 cycles more than on the previous tree, at both windows, and prefill is unchanged. The `make accept` figures are from the previous tree.
+The `make perf` figures come from one run of all seven jobs on the previous tree, whose RTL differs from this one only in the layout-only parameters of the scratchpad, rnd and nrm, the checkers and the reset of the head's best token index. The `make accept` figures are from earlier trees.
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
@@ -154,26 +154,30 @@ router's violations.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | csr | cut build | 2,462 | +123.2 | +22.5 | +296.5 | +17.5 | 0 | `make pnr UNIT=csr` |
 | cmd | cut build (C 32, H 4, F 336, P_ROPE 32) | 16,107 | +214.0 | +27.5 | +687.9 | +40.0 | 0 | `make pnr UNIT=cmd` |
+| dma | 2 of 4 data words | 31,791 | +265.4 | +56.9 | +560.7 | +42.1 | 0 | `make pnr UNIT=dma` |
 | tmx | 3 of 64 tile rows | 36,438 (synthesis) | +37.0 after global route | no violation after global route | not reached | not reached | not finished | `make pnr UNIT=tmx` |
 
-The csr and cmd runs were made on earlier commits whose RTL of those units is
-the same as this tree's, and the tmx run on this tree's RTL of tmx. The tmx
-detailed route was stopped by the machine's out-of-memory kill at 14.4 GB in
-its second iteration, with 1,125 router violations left, while other checks
-ran beside it. That was its first attempt. dma, wld, att, ffn, head,
-head_sample, rope, rnd, nrm and spm have not been laid out (see Known issues).
+The csr, cmd and dma runs were made on earlier commits whose RTL of those
+units is the same as this tree's, and the tmx run on this tree's RTL of tmx.
+The dma detailed route took 105 minutes and peaked at 11 GB on the shared
+machine. The tmx detailed route was stopped by the machine's out-of-memory
+kill at 14.4 GB in its second iteration, with 1,125 router violations left,
+while other checks ran beside it. That was its first attempt. wld, att, ffn,
+head, head_sample, rope, rnd, rnd_vdiv, nrm, nrm_scale, spm and spm_kv have
+not been laid out (see Known issues).
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Clock after layout | The 450 MHz figures of the whole engine are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. After layout, csr and cmd meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
-| Place and route | `make pnr` passes for csr and cmd. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. dma, wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out in this round. Each layout took about an hour on the shared machine and only one runs at a time. rnd (43,787 cells), nrm (44,399) and spm (54,943) stay above 40,000 cells at their layout sizes |
-| Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
+| Clock after layout | The 450 MHz figures of the whole engine are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. After layout, csr, cmd and dma meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
+| Place and route | `make pnr` passes for csr, cmd and dma. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, rnd_vdiv, nrm, nrm_scale, spm and spm_kv have their layout sizes and pass the port and X checks, but were not laid out yet. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att stays at 41,773 cells, a little above the 40,000-cell guide |
+| Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). The scratchpad, rnd and nrm are split for layout: the K/V bank (`spm_kv`), the rnd vector divider (`rnd_vdiv`) and the nrm RMS scale (`nrm_scale`) are laid out alone. No layout holds a whole path across such a cut, since each side gets half the cycle at its ports (the `nrm_scale` sum and valid inputs get the delay of a flop output, as in the product), and in the nrm layout the root takes the unscaled sum. No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper now maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` has not been run again on either build, so the per-unit cells and flops of both builds are not recorded on this tree |
 | Netlist checks | `make pnr-xcheck` passes for all 13 units at their layout sizes. `make gate-test` ran one reference-shape test (`gate_ref_p8`) with one unit's netlist in place of its RTL. wld and ffn, synthesized from this tree, pass with the project's flop models in place of the library's sequential UDPs, which Verilator updates with blocking assignments and which had made both fail. csr, cmd and dma passed with the UDPs on netlists of the tree before this round's layout-size and X-check changes to dma, and have not been rerun. nrm, head, head_sample, rope, rnd, spm, att and tmx have not run in the top-level test |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
-| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window, about 80M cycles) is in the list but has not run, because at the 9,800 cycles a second measured on the loaded machine it needs about 2.3 hours. Scoring with the maximum image ran at C = 64 (`acc_max_score_c64`, windows ending at 64 and 80, passed) and C = 16 |
+| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
-| Top-level gaps | No top-level test writes a W1C bit in the cycle a new `IRQ_STATUS` bit or error is set (only the csr unit test does), checks the exact values of `CNT_CYCLES`, `CNT_BITLINEAR` and `CNT_BUSY` or their high words, reaches 16 outstanding reads, or scores with P = 65,535 |
+| Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
+| Spill proof and `sn_cmd` | The spill proof of `make formal` states its client rules on the ports of `sn_spm`: no F-store write and no K/V store into the spill's rows while a spill is open. `sn_spm_chk` asserts the same rules in every simulation that contains the scratchpad, but no proof shows that `sn_cmd` keeps them. A copy of `sn_cmd` that starts a spill early made the K/V store rule fire in two tests, but no run has made the F-store rule fire |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
