@@ -1422,8 +1422,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Each layout ran alone, but beside simulations and other checks on the same
-machine, and took about an hour. Slack is in ps after detailed route at
-the 2,220 ps clock.
+machine. Slack is in ps after detailed route at the 2,220 ps clock.
 
 .. list-table::
    :header-rows: 1
@@ -1452,6 +1451,22 @@ the 2,220 ps clock.
      - +40.0
      - 0
      - Pass
+   * - dma
+     - 31,791
+     - +265.4
+     - +56.9
+     - +560.7
+     - +42.1
+     - 0
+     - Pass
+   * - nrm_scale
+     - 14,043
+     - +399.4
+     - +39.0
+     - +959.4
+     - +23.4
+     - 0
+     - Pass
    * - tmx
      - 36,438 (synthesis)
      - +37.0 after global route
@@ -1463,12 +1478,13 @@ the 2,220 ps clock.
 
 In the earlier round cmd failed setup by 143 ps on ``dma_ctl.wr_idle`` to
 ``op_spm.valid`` and dma by 296 ps on ``ctl.flush`` to its readies. Both
-paths are now registered, and cmd has passed since. The csr and cmd runs were
-made on earlier commits whose RTL of those units is the same as this tree's,
-and the tmx run on this tree's RTL of tmx. dma was started after tmx and
-stopped in global placement to leave memory for the test and proof runs.
-dma, wld, att, ffn, head, head_sample, rope, rnd, rnd_vdiv, nrm, nrm_scale,
-spm and spm_kv have not been laid out.
+paths are now registered, and both have passed since. The csr, cmd and dma
+runs were made on earlier commits whose RTL of those units is the same as
+this tree's, and the nrm_scale and tmx runs on this tree's RTL of those
+units. The whole dma run took 2 hours 25 minutes, 105 minutes of it in
+detailed route at a peak of 11 GB, and nrm_scale took 28 minutes. wld, att,
+ffn, head, head_sample, rope, rnd, rnd_vdiv, nrm, spm and spm_kv have not
+been laid out.
 
 Port paths
 ~~~~~~~~~~
