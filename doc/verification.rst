@@ -1467,6 +1467,14 @@ machine. Slack is in ps after detailed route at the 2,220 ps clock.
      - +23.4
      - 0
      - Pass
+   * - rnd_vdiv
+     - 13,171
+     - +241.3
+     - +24.0
+     - +709.5
+     - +25.5
+     - 0
+     - Pass
    * - tmx
      - 36,438 (synthesis)
      - +37.0 after global route
@@ -1480,10 +1488,10 @@ In the earlier round cmd failed setup by 143 ps on ``dma_ctl.wr_idle`` to
 ``op_spm.valid`` and dma by 296 ps on ``ctl.flush`` to its readies. Both
 paths are now registered, and both have passed since. The csr, cmd and dma
 runs were made on earlier commits whose RTL of those units is the same as
-this tree's, and the nrm_scale and tmx runs on this tree's RTL of those
-units. The whole dma run took 2 hours 25 minutes, 105 minutes of it in
-detailed route at a peak of 11 GB, and nrm_scale took 28 minutes. wld, att,
-ffn, head, head_sample, rope, rnd, rnd_vdiv, nrm, spm and spm_kv have not
+this tree's, and the nrm_scale, rnd_vdiv and tmx runs on this tree's RTL of
+those units. The whole dma run took 2 hours 25 minutes, 105 minutes of it in
+detailed route at a peak of 11 GB. nrm_scale took 28 minutes and rnd_vdiv
+33. wld, att, ffn, head, head_sample, rope, rnd, nrm, spm and spm_kv have not
 been laid out.
 
 Port paths

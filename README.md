@@ -130,7 +130,7 @@ make lint test elab
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
-| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma and nrm_scale pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other eleven pieces were not laid out | `make pnr UNIT=name` |
+| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale and rnd_vdiv pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other ten pieces were not laid out | `make pnr UNIT=name` |
 
 The `make perf` figures come from one run of all seven jobs on the previous tree, whose RTL differs from this one only in the layout-only parameters of the scratchpad, rnd and nrm, the checkers and the reset of the head's best token index. The `make accept` figures are from earlier trees.
 
@@ -156,24 +156,25 @@ router's violations.
 | cmd | cut build (C 32, H 4, F 336, P_ROPE 32) | 16,107 | +214.0 | +27.5 | +687.9 | +40.0 | 0 | `make pnr UNIT=cmd` |
 | dma | 2 of 4 data words | 31,791 | +265.4 | +56.9 | +560.7 | +42.1 | 0 | `make pnr UNIT=dma` |
 | nrm_scale | the RMS scale of nrm, whole | 14,043 | +399.4 | +39.0 | +959.4 | +23.4 | 0 | `make pnr UNIT=nrm_scale` |
+| rnd_vdiv | the vector divider of rnd, 1 of 8 lanes | 13,171 | +241.3 | +24.0 | +709.5 | +25.5 | 0 | `make pnr UNIT=rnd_vdiv` |
 | tmx | 3 of 64 tile rows | 36,438 (synthesis) | +37.0 after global route | no violation after global route | not reached | not reached | not finished | `make pnr UNIT=tmx` |
 
 The csr, cmd and dma runs were made on earlier commits whose RTL of those
-units is the same as this tree's, and the nrm_scale and tmx runs on this
-tree's RTL of those units.
+units is the same as this tree's, and the nrm_scale, rnd_vdiv and tmx runs on
+this tree's RTL of those units.
 The dma detailed route took 105 minutes and peaked at 11 GB on the shared
 machine. The tmx detailed route was stopped by the machine's out-of-memory
 kill at 14.4 GB in its second iteration, with 1,125 router violations left,
 while other checks ran beside it. That was its first attempt. wld, att, ffn,
-head, head_sample, rope, rnd, rnd_vdiv, nrm, spm and spm_kv have not been
-laid out (see Known issues).
+head, head_sample, rope, rnd, nrm, spm and spm_kv have not been laid out
+(see Known issues).
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Clock after layout | The 450 MHz figures of the whole engine are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. After layout, csr, cmd, dma and nrm_scale meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
-| Place and route | `make pnr` passes for csr, cmd, dma and nrm_scale. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, rnd_vdiv, nrm, spm and spm_kv have their layout sizes and pass the port and X checks, but were not laid out yet. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att stays at 41,773 cells, a little above the 40,000-cell guide |
+| Clock after layout | The 450 MHz figures of the whole engine are after synthesis only and come from an earlier tree (see Measured results). `make synth` was not run on this tree. After layout, csr, cmd, dma, nrm_scale and rnd_vdiv meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
+| Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale and rnd_vdiv. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, nrm, spm and spm_kv have their layout sizes and pass the port and X checks, but were not laid out yet. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att stays at 41,773 cells, a little above the 40,000-cell guide |
 | Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). The scratchpad, rnd and nrm are split for layout: the K/V bank (`spm_kv`), the rnd vector divider (`rnd_vdiv`) and the nrm RMS scale (`nrm_scale`) are laid out alone. No layout holds a whole path across such a cut, since each side gets half the cycle at its ports (the `nrm_scale` sum and valid inputs get the delay of a flop output, as in the product), and in the nrm layout the root takes the unscaled sum. No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper now maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` has not been run again on either build, so the per-unit cells and flops of both builds are not recorded on this tree |
 | Netlist checks | `make pnr-xcheck` passes for all 13 units at their layout sizes. `make gate-test` ran one reference-shape test (`gate_ref_p8`) with one unit's netlist in place of its RTL. wld and ffn, synthesized from this tree, pass with the project's flop models in place of the library's sequential UDPs, which Verilator updates with blocking assignments and which had made both fail. csr, cmd and dma passed with the UDPs on netlists of the tree before this round's layout-size and X-check changes to dma, and have not been rerun. nrm, head, head_sample, rope, rnd, spm, att and tmx have not run in the top-level test |
