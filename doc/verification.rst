@@ -1595,59 +1595,55 @@ several times slower. With the platform's UDP flops the run took longer than
 the build for the largest units, and the flop models cut the wld run from
 404 s to 46 s.
 
-csr, cmd, dma and nrm ran with the platform's UDP flops, on netlists
-synthesized from the tree before this round's layout-size changes, and have
-not been rerun with the flop models. The RTL of csr and cmd has not changed
-since, while dma and nrm have (layout-only parameters, their flags gated with
-valid, and the nrm queues). wld and ffn were synthesized from this tree and
-ran with the flop models.
+The runs of this round used the flop models, with every netlist synthesized
+from tree 7945591. The wld and ffn rows come from an earlier tree whose wld
+and ffn RTL is the same. Earlier runs of csr, cmd, dma and nrm with the
+platform's UDP flops are not repeated here, because their results do not
+count.
 
-The table gives the runs made, on a shared machine with a load of about
-20 on 8 cores, so the times are only a rough guide. Cells are the standard
-cells of the netlist, and the build time is Verilator's own wall time for
-the whole top. At ``-Os`` csr took 244 s to build and 7 s to run, and cmd
-698 s and 21 s. The test took 67,776 cycles in the passing runs on the
-earlier tree and takes 67,854 on this one, as on the RTL cut build. The
-largest process of the earlier builds (ffn) peaked at 2.3 GB.
+The table gives the runs made, on a shared machine with a load of about 14
+on 8 cores and a layout running beside them, so the times are only a rough
+guide. Cells are the standard cells of the netlist (macros in parentheses),
+synthesis is the wall time of the stock synth step with 2 cores, and the
+build time is Verilator's own wall time for the whole top. Peak memory is the
+largest process of the build and run. A passing run takes 67,854 cycles, as
+on the RTL cut build.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Tree
      - Cells (macros)
+     - Synthesis
      - Build
+     - Peak memory
      - Test run
      - Result
-   * - csr
-     - 2,342
-     - 72 s
-     - 51 s
-     - Pass
    * - cmd
+     - 7945591
      - 15,502
-     - 126 s
-     - 118 s
-     - Pass
-   * - dma
-     - 49,093
-     - 428 s
-     - 512 s
+     - 71 s
+     - 99 s
+     - 0.5 GB
+     - 31 s
      - Pass
    * - wld
+     - earlier
      - 46,794 (8)
+     -
      - 192 s
+     -
      - 46 s
      - Pass
    * - ffn
+     - earlier
      - 96,789 (4)
+     -
      - 440 s
+     -
      - 70 s
      - Pass
-   * - nrm
-     - 103,334
-     - 693 s
-     - over 42 min
-     - No result. The run was stopped before it ended
 
 Before the flop models, the wld netlist failed this test (token 8 of slot 0
 was 173 where 175 is expected) and the ffn netlist of an earlier tree never
