@@ -1623,7 +1623,7 @@ on the RTL cut build.
    * - cmd
      - 7945591
      - 15,502
-     - 71 s
+     - 85 s
      - 99 s
      - 0.5 GB
      - 31 s
