@@ -1620,6 +1620,14 @@ on the RTL cut build.
      - Peak memory
      - Test run
      - Result
+   * - csr
+     - 7945591
+     - 2,342
+     - 35 s
+     - 59 s
+     - 0.4 GB
+     - 38 s
+     - Pass
    * - cmd
      - 7945591
      - 15,502
