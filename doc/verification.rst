@@ -1636,6 +1636,14 @@ on the RTL cut build.
      - 0.5 GB
      - 31 s
      - Pass
+   * - dma
+     - 7945591
+     - 50,345
+     - 135 s
+     - 182 s
+     - 1.0 GB
+     - 56 s
+     - Pass
    * - wld
      - earlier
      - 46,794 (8)
