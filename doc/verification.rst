@@ -1644,6 +1644,14 @@ on the RTL cut build.
      - 1.0 GB
      - 56 s
      - Pass
+   * - nrm
+     - 7945591
+     - 87,562 (1)
+     - 623 s
+     - 347 s
+     - 1.8 GB
+     - 61 s
+     - Pass
    * - wld
      - earlier
      - 46,794 (8)
