@@ -1652,6 +1652,14 @@ on the RTL cut build.
      - 1.8 GB
      - 61 s
      - Pass
+   * - rope
+     - 7945591
+     - 63,953 (2)
+     - 437 s
+     - 190 s
+     - 1.4 GB
+     - 53 s
+     - Pass
    * - wld
      - earlier
      - 46,794 (8)
