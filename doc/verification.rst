@@ -1660,6 +1660,14 @@ on the RTL cut build.
      - 1.4 GB
      - 53 s
      - Pass
+   * - head
+     - 7945591
+     - 98,386 (3)
+     - 495 s
+     - 275 s
+     - 1.9 GB
+     - 46 s
+     - Pass
    * - wld
      - earlier
      - 46,794 (8)
