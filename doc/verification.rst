@@ -1668,6 +1668,14 @@ on the RTL cut build.
      - 1.9 GB
      - 46 s
      - Pass
+   * - rnd
+     - 7945591
+     - 166,661
+     - 913 s
+     - 1,155 s
+     - 3.3 GB
+     - 54 s
+     - Pass
    * - wld
      - earlier
      - 46,794 (8)
