@@ -1676,6 +1676,14 @@ on the RTL cut build.
      - 3.3 GB
      - 54 s
      - Pass
+   * - spm
+     - 7945591
+     - 155,425 (46)
+     - 597 s
+     - 869 s
+     - 2.9 GB
+     - 93 s
+     - Pass
    * - wld
      - earlier
      - 46,794 (8)
