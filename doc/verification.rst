@@ -1573,7 +1573,8 @@ the value that another flop has just taken in the same edge. ``wrap.py``
 therefore leaves the platform's sequential cell file out and compiles the flop
 models of ``dv/gate/cells`` in its place. They update with nonblocking
 assignments like the RTL, and a netlist cell with no model stops the build.
-The netlists of csr, cmd, wld and ffn use DFFHQx4 as their only flop.
+Every netlist in the table below uses DFFHQx4 as its only flop, and none has
+a latch, so no other model has been needed.
 
 The bound checkers of the unit and of its submodules are left out of that
 build, because the modules they bind to are no longer inside it. The
@@ -1592,22 +1593,24 @@ unit. Like ``make pnr``, the target is outside CI.
 the C++ optimization of the model to ``-O0``, because at the default ``-Os``
 the compiler took most of a build (651 of 698 s for cmd). The test then runs
 several times slower. With the platform's UDP flops the run took longer than
-the build for the largest units, and the flop models cut the wld run from
-404 s to 46 s.
+the build for the largest units. The flop models cut the wld run from 404 s to
+46 s, and the nrm run, which was stopped after 42 minutes with the UDP flops,
+now ends in 61 s. Above about 100,000 cells Verilator's own conversion takes
+most of the build (1,014 of 1,155 s for rnd and 738 of 869 s for spm).
 
-The runs of this round used the flop models, with every netlist synthesized
-from tree 7945591. The wld and ffn rows come from an earlier tree whose wld
-and ffn RTL is the same. Earlier runs of csr, cmd, dma and nrm with the
-platform's UDP flops are not repeated here, because their results do not
-count.
+Every run in the table used the flop models. The netlists were synthesized
+from tree 7945591, except for wld and ffn, whose rows come from an earlier
+tree with the same wld and ffn RTL. The earlier runs of csr, cmd, dma and nrm
+used the platform's UDP flops, and these runs replace them.
 
 The table gives the runs made, on a shared machine with a load of about 14
 on 8 cores and a layout running beside them, so the times are only a rough
 guide. Cells are the standard cells of the netlist (macros in parentheses),
 synthesis is the wall time of the stock synth step with 2 cores, and the
-build time is Verilator's own wall time for the whole top. Peak memory is the
-largest process of the build and run. A passing run takes 67,854 cycles, as
-on the RTL cut build.
+build time is Verilator's own wall time for the whole top. Peak memory is
+that of the largest single process of the build and run, and all processes
+of the spm build together peaked at 5.1 GB. A passing run takes 67,854
+cycles, as on the RTL cut build.
 
 .. list-table::
    :header-rows: 1
