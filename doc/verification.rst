@@ -1687,6 +1687,22 @@ cycles, as on the RTL cut build.
      - 2.9 GB
      - 93 s
      - Pass
+   * - att
+     - 7945591
+     - 615,078 (5)
+     - 5,043 s
+     - stopped after 17 min
+     - 5.8 GB
+     -
+     - No result
+   * - tmx
+     - 7945591
+     -
+     - stopped after 71 min
+     -
+     -
+     -
+     - No result
    * - wld
      - earlier
      - 46,794 (8)
@@ -1730,6 +1746,9 @@ the csr netlist was changed by hand (the AO21 that drives the flop of
 ``ring.tail`` bit 0 became an OA21). The test then failed with no interrupt
 after 231,988 cycles and a wrong status block.
 
-The flow synthesis of head and rope finished too late for a gate run, rnd
-never got a synthesis slot on the shared machine, and spm, att and tmx were
-not tried.
+The att and tmx netlists did not reach a test run. The att synth step spent
+about 73 of its 84 minutes in ABC, mapping some 873,000 logic nodes. Its
+Verilator build was stopped by hand after 17 minutes for lack of time,
+while Verilator was still converting the design with 5.8 GB in use and had
+not yet written any C++. The tmx synth step was stopped after 71 minutes,
+18 of them in ABC on some 303,000 logic nodes, so tmx has no netlist yet.
