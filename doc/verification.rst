@@ -1602,7 +1602,8 @@ the value that another flop has just taken in the same edge. ``wrap.py``
 therefore leaves the platform's sequential cell file out and compiles the flop
 models of ``dv/gate/cells`` in its place. They update with nonblocking
 assignments like the RTL, and a netlist cell with no model stops the build.
-The netlists of csr, cmd, wld and ffn use DFFHQx4 as their only flop.
+Every netlist in the table below uses DFFHQx4 as its only flop, and none has
+a latch, so no other model has been needed.
 
 The bound checkers of the unit and of its submodules are left out of that
 build, because the modules they bind to are no longer inside it. The
@@ -1621,62 +1622,132 @@ unit. Like ``make pnr``, the target is outside CI.
 the C++ optimization of the model to ``-O0``, because at the default ``-Os``
 the compiler took most of a build (651 of 698 s for cmd). The test then runs
 several times slower. With the platform's UDP flops the run took longer than
-the build for the largest units, and the flop models cut the wld run from
-404 s to 46 s.
+the build for the largest units. The flop models cut the wld run from 404 s to
+46 s, and the nrm run, which was stopped after 42 minutes with the UDP flops,
+now ends in 61 s. Above about 100,000 cells Verilator's own conversion takes
+most of the build (1,014 of 1,155 s for rnd and 738 of 869 s for spm).
 
-csr, cmd, dma and nrm ran with the platform's UDP flops, on netlists
-synthesized from the tree before this round's layout-size changes, and have
-not been rerun with the flop models. The RTL of csr and cmd has not changed
-since, while dma and nrm have (layout-only parameters, their flags gated with
-valid, and the nrm queues). wld and ffn were synthesized from this tree and
-ran with the flop models.
+Every run in the table used the flop models. The netlists were synthesized
+from tree 7945591, except for wld and ffn, whose rows come from an earlier
+tree with the same wld and ffn RTL. The earlier runs of csr, cmd, dma and nrm
+used the platform's UDP flops, and these runs replace them.
 
-The table gives the runs made, on a shared machine with a load of about
-20 on 8 cores, so the times are only a rough guide. Cells are the standard
-cells of the netlist, and the build time is Verilator's own wall time for
-the whole top. At ``-Os`` csr took 244 s to build and 7 s to run, and cmd
-698 s and 21 s. The test took 67,776 cycles in the passing runs on the
-earlier tree and takes 67,854 on this one, as on the RTL cut build. The
-largest process of the earlier builds (ffn) peaked at 2.3 GB.
+The table gives the runs made, on a shared machine with a load of about 14
+on 8 cores and a layout running beside them, so the times are only a rough
+guide. Cells are the standard cells of the netlist (macros in parentheses),
+synthesis is the wall time of the stock synth step with 2 cores, and the
+build time is Verilator's own wall time for the whole top. Peak memory is
+that of the largest single process of the build and run, and all processes
+of the spm build together peaked at 5.1 GB. A passing run takes 67,854
+cycles, as on the RTL cut build.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Tree
      - Cells (macros)
+     - Synthesis
      - Build
+     - Peak memory
      - Test run
      - Result
    * - csr
+     - 7945591
      - 2,342
-     - 72 s
-     - 51 s
+     - 35 s
+     - 59 s
+     - 0.4 GB
+     - 38 s
      - Pass
    * - cmd
+     - 7945591
      - 15,502
-     - 126 s
-     - 118 s
+     - 85 s
+     - 99 s
+     - 0.5 GB
+     - 31 s
      - Pass
    * - dma
-     - 49,093
-     - 428 s
-     - 512 s
+     - 7945591
+     - 50,345
+     - 135 s
+     - 182 s
+     - 1.0 GB
+     - 56 s
      - Pass
+   * - nrm
+     - 7945591
+     - 87,562 (1)
+     - 623 s
+     - 347 s
+     - 1.8 GB
+     - 61 s
+     - Pass
+   * - rope
+     - 7945591
+     - 63,953 (2)
+     - 437 s
+     - 190 s
+     - 1.4 GB
+     - 53 s
+     - Pass
+   * - head
+     - 7945591
+     - 98,386 (3)
+     - 495 s
+     - 275 s
+     - 1.9 GB
+     - 46 s
+     - Pass
+   * - rnd
+     - 7945591
+     - 166,661
+     - 913 s
+     - 1,155 s
+     - 3.3 GB
+     - 54 s
+     - Pass
+   * - spm
+     - 7945591
+     - 155,425 (46)
+     - 597 s
+     - 869 s
+     - 2.9 GB
+     - 93 s
+     - Pass
+   * - att
+     - 7945591
+     - 615,078 (5)
+     - 5,043 s
+     - stopped after 17 min
+     - 5.8 GB
+     -
+     - No result
+   * - tmx
+     - 7945591
+     -
+     - stopped after 71 min
+     -
+     -
+     -
+     - No result
    * - wld
+     - earlier
      - 46,794 (8)
+     -
      - 192 s
+     -
      - 46 s
      - Pass
    * - ffn
+     - earlier
      - 96,789 (4)
+     -
      - 440 s
+     -
      - 70 s
      - Pass
-   * - nrm
-     - 103,334
-     - 693 s
-     - over 42 min
-     - No result. The run was stopped before it ended
 
 Before the flop models, the wld netlist failed this test (token 8 of slot 0
 was 173 where 175 is expected) and the ffn netlist of an earlier tree never
@@ -1704,6 +1775,9 @@ the csr netlist was changed by hand (the AO21 that drives the flop of
 ``ring.tail`` bit 0 became an OA21). The test then failed with no interrupt
 after 231,988 cycles and a wrong status block.
 
-The flow synthesis of head and rope finished too late for a gate run, rnd
-never got a synthesis slot on the shared machine, and spm, att and tmx were
-not tried.
+The att and tmx netlists did not reach a test run. The att synth step spent
+about 73 of its 84 minutes in ABC, mapping some 873,000 logic nodes. Its
+Verilator build was stopped by hand after 17 minutes for lack of time,
+while Verilator was still converting the design with 5.8 GB in use and had
+not yet written any C++. The tmx synth step was stopped after 71 minutes,
+18 of them in ABC on some 303,000 logic nodes, so tmx has no netlist yet.
