@@ -1034,6 +1034,11 @@ module tb_top
 
   // One clock edge, closing cycle c. Everything sampled here is the value of
   // cycle c, and what changes at the edge is applied last.
+  // Cycles from a status write response to the job's last BUSY cycle
+  function automatic int completion_lag(logic [1:0] resp);
+    return resp == RESP_OKAY ? 2 : 4;
+  endfunction
+
   function automatic void port_step(bit response, logic [1:0] resp, logic [7:0] code);
     longint c = longint'(cycle);
     bit access = psel && penable && pready;
@@ -1093,7 +1098,7 @@ module tb_top
       if (resp != RESP_OKAY) port_irq_set |= 2'b10;
       if (!port_busy || port_last >= 0)
         port_fail($sformatf("status write response in cycle %0d with no job waiting for one", c));
-      else port_last = c + (resp == RESP_OKAY ? 2 : 4);
+      else port_last = c + completion_lag(resp);
     end
 
     // completion, or a slot taken on the register values of cycle c
@@ -1597,7 +1602,7 @@ module tb_top
     int after_edge = 0;
     foreach (races[i]) begin
       race_t race = races[i];
-      longint set_edge = race.response_edge + (race.response == RESP_OKAY ? 2 : 4);
+      longint set_edge = race.response_edge + completion_lag(race.response);
       bit expect_kept = race.write_edge <= set_edge;
       bit clears_irq = race.register == REG_IRQ_STATUS && !expect_kept;
       string where = $sformatf("race of %03h at edge %0d", race.register, race.write_edge);
