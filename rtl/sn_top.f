@@ -64,6 +64,7 @@ rtl/head/sn_head_fetch.sv
 rtl/head/sn_head_sample.sv
 rtl/head/sn_head_topk.sv
 rtl/spm/sn_spm.sv
+rtl/spm/sn_spm_arb.sv
 rtl/spm/sn_spm_bank.sv
 rtl/spm/sn_spm_code.sv
 rtl/spm/sn_spm_kv.sv

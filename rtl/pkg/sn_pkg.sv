@@ -139,6 +139,17 @@ package sn_pkg;
     CREG_FCODES  = 1'b1
   } creg_e;
 
+  // Arrays inside the scratchpad, each with one read and one write per cycle
+  typedef enum logic [2:0] {
+    ARRAY_X = 3'd0,
+    ARRAY_H = 3'd1,
+    ARRAY_A = 3'd2,
+    ARRAY_CODE = 3'd3,
+    ARRAY_KV = 3'd4
+  } spm_array_e;
+
+  localparam int SPM_ARRAYS = 5;
+
   // Tables written by the table loader
   typedef enum logic [2:0] {
     TBL_EXP = 3'd0,

@@ -59,16 +59,6 @@ module sn_spm #(
   localparam int AMAX_BITS = ATT_HEADS * AMAX_W;
   localparam int H_ROWS = 2;
 
-  typedef enum logic [2:0] {
-    ARRAY_X,
-    ARRAY_H,
-    ARRAY_A,
-    ARRAY_CODE,
-    ARRAY_KV
-  } array_e;
-
-  localparam int ARRAYS = 5;
-
   // Readers in priority order
   localparam int READERS = 7;
   localparam int RD_NRM = 0;
@@ -89,7 +79,7 @@ module sn_spm #(
   localparam int WR_KV = 5;
   localparam int WR_FILL = 6;
 
-  function automatic array_e vec_array(input vreg_e region);
+  function automatic spm_array_e vec_array(input vreg_e region);
     case (region)
       VREG_X:  return ARRAY_X;
       VREG_H:  return ARRAY_H;
@@ -98,7 +88,7 @@ module sn_spm #(
     endcase
   endfunction
 
-  function automatic array_e code_array(input creg_e region);
+  function automatic spm_array_e code_array(input creg_e region);
     return (region == CREG_CODEBUF) ? ARRAY_CODE : ARRAY_KV;
   endfunction
 
@@ -173,7 +163,7 @@ module sn_spm #(
 
   // Client read requests
   logic [READERS-1:0] in_rd_valid;
-  array_e [READERS-1:0] in_rd_target;
+  spm_array_e [READERS-1:0] in_rd_target;
   logic [READERS-1:0][POS_W-1:0] in_rd_row;
   logic [READERS-1:0][VWORD_W-1:0] in_rd_index;
   logic [READERS-1:0] in_rd_is_v;
@@ -222,7 +212,7 @@ module sn_spm #(
 
   // Client write requests
   logic [WRITERS-1:0] in_wr_valid;
-  array_e [WRITERS-1:0] in_wr_target;
+  spm_array_e [WRITERS-1:0] in_wr_target;
   logic [WRITERS-1:0][POS_W-1:0] in_wr_row;
   logic [WRITERS-1:0][VWORD_W-1:0] in_wr_index;
   logic [WRITERS-1:0][VEC_BITS-1:0] in_wr_data;
@@ -295,214 +285,20 @@ module sn_spm #(
   assign in_wr_amax_valid[WR_FILL] = 1'b0;
   assign in_wr_amax[WR_FILL] = '0;
 
-  // Hold stage. A client request that fires and loses its region waits in
-  // its own hold register, which is served ahead of new requests. The client
-  // readies stay low until no request is held, which keeps the order of
-  // grants equal to the order of handshakes.
-  localparam int CLIENT_READERS = RD_SPILL;
-  localparam int CLIENT_WRITERS = WR_FILL;
-
+  // Hold stage and arbitration
   logic accept;
-  logic [READERS-1:0] rd_held;
-  array_e [READERS-1:0] rd_held_target;
-  logic [READERS-1:0][POS_W-1:0] rd_held_row;
-  logic [READERS-1:0][VWORD_W-1:0] rd_held_index;
-  logic [READERS-1:0] rd_held_is_v;
-  logic [WRITERS-1:0] wr_held;
-  array_e [WRITERS-1:0] wr_held_target;
-  logic [WRITERS-1:0][POS_W-1:0] wr_held_row;
-  logic [WRITERS-1:0][VWORD_W-1:0] wr_held_index;
-  logic [WRITERS-1:0][VEC_BITS-1:0] wr_held_data;
-  logic [WRITERS-1:0] wr_held_is_v;
-  logic [WRITERS-1:0] wr_held_amax_valid;
-  logic [WRITERS-1:0][AMAX_W-1:0] wr_held_amax;
-
-  // Data bits each writer can set. Masking the held copy lets synthesis drop
-  // the hold flops of the bits that are always zero.
-  function automatic logic [VEC_BITS-1:0] writer_mask(input int port);
-    case (port)
-      WR_CODE, WR_KV: return VEC_BITS'({CODE_BITS{1'b1}});
-      WR_FILL: return VEC_BITS'({BEAT_W{1'b1}});
-      default: return VEC_MASK;
-    endcase
-  endfunction
-
-  // Requests offered to the arbiters
-  logic [READERS-1:0] rd_valid;
   logic [READERS-1:0] rd_fire;
-  array_e [READERS-1:0] rd_target;
-  logic [READERS-1:0][POS_W-1:0] rd_row;
-  logic [READERS-1:0][VWORD_W-1:0] rd_index;
-  logic [READERS-1:0] rd_is_v;
-  logic [WRITERS-1:0] wr_valid;
-  logic [WRITERS-1:0] wr_ready;
-  logic [WRITERS-1:0] wr_fire;
-  array_e [WRITERS-1:0] wr_target;
-  logic [WRITERS-1:0][POS_W-1:0] wr_row;
-  logic [WRITERS-1:0][VWORD_W-1:0] wr_index;
-  logic [WRITERS-1:0][VEC_BITS-1:0] wr_data;
-  logic [WRITERS-1:0] wr_is_v;
-  logic [WRITERS-1:0] wr_amax_valid;
-  logic [WRITERS-1:0][AMAX_W-1:0] wr_amax;
-
-  always_comb begin
-    for (int port = 0; port < READERS; port++) begin
-      if (rd_held[port]) begin
-        rd_valid[port]  = 1'b1;
-        rd_target[port] = rd_held_target[port];
-        rd_row[port]    = rd_held_row[port];
-        rd_index[port]  = rd_held_index[port];
-        rd_is_v[port]   = rd_held_is_v[port];
-      end else begin
-        rd_valid[port]  = in_rd_valid[port] && accept;
-        rd_target[port] = in_rd_target[port];
-        rd_row[port]    = in_rd_row[port];
-        rd_index[port]  = in_rd_index[port];
-        rd_is_v[port]   = in_rd_is_v[port];
-      end
-    end
-    for (int port = 0; port < WRITERS; port++) begin
-      if (wr_held[port]) begin
-        wr_valid[port]      = 1'b1;
-        wr_target[port]     = wr_held_target[port];
-        wr_row[port]        = wr_held_row[port];
-        wr_index[port]      = wr_held_index[port];
-        wr_data[port]       = wr_held_data[port] & writer_mask(port);
-        wr_is_v[port]       = wr_held_is_v[port];
-        wr_amax_valid[port] = wr_held_amax_valid[port];
-        wr_amax[port]       = wr_held_amax[port];
-      end else begin
-        wr_valid[port]      = in_wr_valid[port] && (accept || (port == WR_FILL));
-        wr_target[port]     = in_wr_target[port];
-        wr_row[port]        = in_wr_row[port];
-        wr_index[port]      = in_wr_index[port];
-        wr_data[port]       = in_wr_data[port];
-        wr_is_v[port]       = in_wr_is_v[port];
-        wr_amax_valid[port] = in_wr_amax_valid[port];
-        wr_amax[port]       = in_wr_amax[port];
-      end
-    end
-  end
-
-  // The spill and the fill never wait here. The spill is offered only while
-  // the clients are, and the fill goes first on its array.
-  logic [READERS-1:0] rd_hold;
-  logic [WRITERS-1:0] wr_hold;
-
-  assign rd_hold = rd_valid & ~rd_fire & READERS'((1 << CLIENT_READERS) - 1);
-  assign wr_hold = wr_valid & ~wr_fire & WRITERS'((1 << CLIENT_WRITERS) - 1);
-
-  // A flush drops held requests, as the clients drop theirs
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accept  <= 1'b0;
-      rd_held <= '0;
-      wr_held <= '0;
-    end else if (flush) begin
-      accept  <= 1'b1;
-      rd_held <= '0;
-      wr_held <= '0;
-    end else begin
-      accept  <= (rd_hold == '0) && (wr_hold == '0);
-      rd_held <= rd_hold;
-      wr_held <= wr_hold;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int port = 0; port < READERS; port++) begin
-      if (!rd_held[port]) begin
-        rd_held_target[port] <= in_rd_target[port];
-        rd_held_row[port]    <= in_rd_row[port];
-        rd_held_index[port]  <= in_rd_index[port];
-        rd_held_is_v[port]   <= in_rd_is_v[port];
-      end
-    end
-    for (int port = 0; port < WRITERS; port++) begin
-      if (!wr_held[port]) begin
-        wr_held_target[port]     <= in_wr_target[port];
-        wr_held_row[port]        <= in_wr_row[port];
-        wr_held_index[port]      <= in_wr_index[port];
-        wr_held_data[port]       <= in_wr_data[port];
-        wr_held_is_v[port]       <= in_wr_is_v[port];
-        wr_held_amax_valid[port] <= in_wr_amax_valid[port];
-        wr_held_amax[port]       <= in_wr_amax[port];
-      end
-    end
-  end
-
-  // Arbitration, one read and one write per region and cycle
-  logic [ARRAYS-1:0] array_room;
-  logic [ARRAYS-1:0] rd_taken;
-  logic [ARRAYS-1:0] wr_taken;
-  logic [ARRAYS-1:0] array_rd_req;
-  logic [ARRAYS-1:0] array_wr_req;
-  logic [ARRAYS-1:0][READERS-1:0] array_rd_sel;
-  logic [ARRAYS-1:0][WRITERS-1:0] array_wr_sel;
-  logic [READERS-1:0] rd_ready;
-
-  always_comb begin
-    rd_taken = '0;
-    array_rd_sel = '0;
-    for (int port = 0; port < READERS; port++) begin
-      rd_ready[port] = rst_n && array_room[rd_target[port]] && !rd_taken[rd_target[port]];
-      rd_fire[port]  = rd_valid[port] && rd_ready[port];
-      if (rd_fire[port]) begin
-        array_rd_sel[rd_target[port]][port] = 1'b1;
-      end
-      if (rd_valid[port]) begin
-        rd_taken[rd_target[port]] = 1'b1;
-      end
-    end
-  end
-
-  // Fill data cannot be held back, so the fill claims the K/V array ahead of
-  // every other writer. The job loop keeps the bank to itself during a fill,
-  // which keeps the array's room up.
-  always_comb begin
-    wr_taken = '0;
-    array_wr_sel = '0;
-    wr_ready[WR_FILL] = rst_n && array_room[ARRAY_KV];
-    wr_fire[WR_FILL] = wr_valid[WR_FILL] && wr_ready[WR_FILL];
-    if (wr_fire[WR_FILL]) begin
-      array_wr_sel[ARRAY_KV][WR_FILL] = 1'b1;
-    end
-    if (wr_valid[WR_FILL]) begin
-      wr_taken[ARRAY_KV] = 1'b1;
-    end
-    for (int port = 0; port < WR_FILL; port++) begin
-      wr_ready[port] = rst_n && array_room[wr_target[port]] && !wr_taken[wr_target[port]];
-      wr_fire[port]  = wr_valid[port] && wr_ready[port];
-      if (wr_fire[port]) begin
-        array_wr_sel[wr_target[port]][port] = 1'b1;
-      end
-      if (wr_valid[port]) begin
-        wr_taken[wr_target[port]] = 1'b1;
-      end
-    end
-  end
-
-  assign vec_rd_nrm.req_ready = accept;
-  assign vec_rd_att.req_ready = accept;
-  assign vec_rd_ffn.req_ready = accept;
-  assign code_rd_tmx.req_ready = accept;
-  assign code_rd_head.req_ready = accept;
-  assign kv_rd.req_ready = accept;
-  assign spill_rd_ready = accept && rd_ready[RD_SPILL];
-
-  assign vec_wr_nrm.ready = accept;
-  assign vec_wr_att.ready = accept;
-  assign vec_wr_ffn.ready = accept;
-  assign vec_wr_head.ready = accept;
-  assign code_wr_nrm.ready = accept;
-  assign kv_wr.ready = accept;
-
-  // Granted request of each region
-  logic [ARRAYS-1:0][POS_W-1:0] array_rd_row;
-  logic [ARRAYS-1:0][VWORD_W-1:0] array_rd_index;
-  logic [ARRAYS-1:0][POS_W-1:0] array_wr_row;
-  logic [ARRAYS-1:0][VWORD_W-1:0] array_wr_index;
-  logic [ARRAYS-1:0][VEC_BITS-1:0] array_wr_data;
+  spm_array_e [READERS-1:0] rd_target;
+  logic [SPM_ARRAYS-1:0] array_room;
+  logic [SPM_ARRAYS-1:0] array_rd_req;
+  logic [SPM_ARRAYS-1:0][POS_W-1:0] array_rd_row;
+  logic [SPM_ARRAYS-1:0][VWORD_W-1:0] array_rd_index;
+  logic [SPM_ARRAYS-1:0] array_wr_req;
+  logic [SPM_ARRAYS-1:0][POS_W-1:0] array_wr_row;
+  logic [SPM_ARRAYS-1:0][VWORD_W-1:0] array_wr_index;
+  logic [SPM_ARRAYS-1:0][VEC_BITS-1:0] array_wr_data;
+  logic [READERS-1:0] kv_rd_sel;
+  logic [WRITERS-1:0] kv_wr_sel;
   logic kv_rd_is_v;
   logic kv_wr_is_v;
   logic kv_wr_amax_valid;
@@ -510,58 +306,60 @@ module sn_spm #(
   logic code_wr_amax_valid;
   logic [AMAX_W-1:0] code_wr_amax;
 
-  always_comb begin
-    for (int array = 0; array < ARRAYS; array++) begin
-      array_rd_req[array]   = |array_rd_sel[array];
-      array_rd_row[array]   = '0;
-      array_rd_index[array] = '0;
-      for (int port = 0; port < READERS; port++) begin
-        if (array_rd_sel[array][port]) begin
-          array_rd_row[array]   = rd_row[port];
-          array_rd_index[array] = rd_index[port];
-        end
-      end
+  sn_spm_arb #(
+      .VEC_LANES(VEC_LANES)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in_rd_valid(in_rd_valid),
+      .in_rd_target(in_rd_target),
+      .in_rd_row(in_rd_row),
+      .in_rd_index(in_rd_index),
+      .in_rd_is_v(in_rd_is_v),
+      .in_wr_valid(in_wr_valid),
+      .in_wr_target(in_wr_target),
+      .in_wr_row(in_wr_row),
+      .in_wr_index(in_wr_index),
+      .in_wr_data(in_wr_data),
+      .in_wr_is_v(in_wr_is_v),
+      .in_wr_amax_valid(in_wr_amax_valid),
+      .in_wr_amax(in_wr_amax),
+      .accept(accept),
+      .spill_rd_ready(spill_rd_ready),
+      .rd_fire(rd_fire),
+      .rd_target(rd_target),
+      .array_room(array_room),
+      .array_rd_req(array_rd_req),
+      .array_rd_row(array_rd_row),
+      .array_rd_index(array_rd_index),
+      .array_wr_req(array_wr_req),
+      .array_wr_row(array_wr_row),
+      .array_wr_index(array_wr_index),
+      .array_wr_data(array_wr_data),
+      .kv_rd_sel(kv_rd_sel),
+      .kv_wr_sel(kv_wr_sel),
+      .kv_rd_is_v(kv_rd_is_v),
+      .kv_wr_is_v(kv_wr_is_v),
+      .kv_wr_amax_valid(kv_wr_amax_valid),
+      .kv_wr_amax(kv_wr_amax),
+      .code_wr_amax_valid(code_wr_amax_valid),
+      .code_wr_amax(code_wr_amax)
+  );
 
-      array_wr_req[array]   = |array_wr_sel[array];
-      array_wr_row[array]   = '0;
-      array_wr_index[array] = '0;
-      array_wr_data[array]  = '0;
-      for (int port = 0; port < WRITERS; port++) begin
-        if (array_wr_sel[array][port]) begin
-          array_wr_row[array]   = wr_row[port];
-          array_wr_index[array] = wr_index[port];
-          array_wr_data[array]  = wr_data[port];
-        end
-      end
-    end
-  end
+  assign vec_rd_nrm.req_ready = accept;
+  assign vec_rd_att.req_ready = accept;
+  assign vec_rd_ffn.req_ready = accept;
+  assign code_rd_tmx.req_ready = accept;
+  assign code_rd_head.req_ready = accept;
+  assign kv_rd.req_ready = accept;
 
-  // Side data of the granted K/V and code writes
-  always_comb begin
-    kv_rd_is_v = 1'b0;
-    for (int port = 0; port < READERS; port++) begin
-      if (array_rd_sel[ARRAY_KV][port]) begin
-        kv_rd_is_v = rd_is_v[port];
-      end
-    end
-
-    kv_wr_is_v = 1'b0;
-    kv_wr_amax_valid = 1'b0;
-    kv_wr_amax = '0;
-    code_wr_amax_valid = 1'b0;
-    code_wr_amax = '0;
-    for (int port = 0; port < WRITERS; port++) begin
-      if (array_wr_sel[ARRAY_KV][port]) begin
-        kv_wr_is_v = wr_is_v[port];
-        kv_wr_amax_valid = wr_amax_valid[port];
-        kv_wr_amax = wr_amax[port];
-      end
-      if (array_wr_sel[ARRAY_CODE][port]) begin
-        code_wr_amax_valid = wr_amax_valid[port];
-        code_wr_amax = wr_amax[port];
-      end
-    end
-  end
+  assign vec_wr_nrm.ready = accept;
+  assign vec_wr_att.ready = accept;
+  assign vec_wr_ffn.ready = accept;
+  assign vec_wr_head.ready = accept;
+  assign code_wr_nrm.ready = accept;
+  assign kv_wr.ready = accept;
 
   // Vector regions
   logic [VEC_BITS-1:0] x_data;
@@ -658,9 +456,9 @@ module sn_spm #(
   logic fill_write;
   logic spill_read;
 
-  assign kv_write   = array_wr_sel[ARRAY_KV][WR_KV];
-  assign fill_write = array_wr_sel[ARRAY_KV][WR_FILL];
-  assign spill_read = array_rd_sel[ARRAY_KV][RD_SPILL];
+  assign kv_write   = kv_wr_sel[WR_KV];
+  assign fill_write = kv_wr_sel[WR_FILL];
+  assign spill_read = kv_rd_sel[RD_SPILL];
 
   if (KV_BANK) begin : g_kv
     sn_spm_kv #(
@@ -673,9 +471,9 @@ module sn_spm #(
         .clk(clk),
         .rst_n(rst_n),
         .rd_req(array_rd_req[ARRAY_KV]),
-        .rd_kv(array_rd_sel[ARRAY_KV][RD_KV]),
+        .rd_kv(kv_rd_sel[RD_KV]),
         .rd_beat(spill_read),
-        .rd_code(array_rd_sel[ARRAY_KV][RD_TMX] || array_rd_sel[ARRAY_KV][RD_HEAD]),
+        .rd_code(kv_rd_sel[RD_TMX] || kv_rd_sel[RD_HEAD]),
         .rd_is_v(kv_rd_is_v),
         .rd_row(array_rd_row[ARRAY_KV]),
         .rd_index(array_rd_index[ARRAY_KV]),
@@ -685,7 +483,7 @@ module sn_spm #(
         .wr_kv(kv_write),
         .wr_beat(fill_write && !fill_max),
         .wr_max(fill_write && fill_max),
-        .wr_code(array_wr_sel[ARRAY_KV][WR_CODE]),
+        .wr_code(kv_wr_sel[WR_CODE]),
         .wr_is_v(kv_wr_is_v),
         .wr_row(array_wr_row[ARRAY_KV]),
         .wr_index(array_wr_index[ARRAY_KV]),
@@ -701,11 +499,11 @@ module sn_spm #(
   end
 
   // Response pipeline: stage 1 reads the banks, stage 2 has their data
-  logic   [READERS-1:0] rsp_stage1;
-  logic   [READERS-1:0] rsp_stage2;
-  logic   [READERS-1:0] rsp_valid;
-  array_e [READERS-1:0] rsp_target1;
-  array_e [READERS-1:0] rsp_target2;
+  logic [READERS-1:0] rsp_stage1;
+  logic [READERS-1:0] rsp_stage2;
+  logic [READERS-1:0] rsp_valid;
+  spm_array_e [READERS-1:0] rsp_target1;
+  spm_array_e [READERS-1:0] rsp_target2;
 
   // A flush drops the reads still in flight, so a client that was told to
   // stop never sees a stray response
@@ -727,7 +525,7 @@ module sn_spm #(
   end
 
   function automatic logic [VEC_BITS-1:0] vec_result(
-      input array_e target, input logic [VEC_BITS-1:0] x, input logic [VEC_BITS-1:0] h,
+      input spm_array_e target, input logic [VEC_BITS-1:0] x, input logic [VEC_BITS-1:0] h,
       input logic [VEC_BITS-1:0] a, input logic [VEC_BITS-1:0] f);
     case (target)
       ARRAY_X: return x;

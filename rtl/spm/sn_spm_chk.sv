@@ -60,7 +60,7 @@ module sn_spm_chk #(
   localparam int KV_READER = 5;
   localparam int BEATS = 2 * H_CAP;
 
-  // Region codes as in sn_spm
+  // Region codes of spm_array_e
   localparam logic [2:0] TARGET_X = 3'd0;
   localparam logic [2:0] TARGET_H = 3'd1;
   localparam logic [2:0] TARGET_A = 3'd2;
@@ -392,5 +392,14 @@ bind sn_spm sn_spm_chk #(
       vec_wr_nrm.region == sn_pkg::VREG_F
     }),
     .client_kv_pos(kv_wr.pos),
+    .rd_row(u_arb.rd_row),
+    .rd_index(u_arb.rd_index),
+    .wr_valid(u_arb.wr_valid),
+    .wr_ready(u_arb.wr_ready),
+    .wr_fire(u_arb.wr_fire),
+    .wr_target(u_arb.wr_target),
+    .wr_row(u_arb.wr_row),
+    .wr_index(u_arb.wr_index),
+    .wr_data(u_arb.wr_data),
     .*
 );
