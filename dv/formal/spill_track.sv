@@ -312,18 +312,18 @@ module spill_track
 
   always_comb begin
     for (int port = 0; port < F_WRITERS; port++) begin
-      held_f_store[port] = sn_spm.wr_held[port] && (sn_spm.wr_held_target[port] == TARGET_KV);
+      held_f_store[port] = sn_spm.u_arb.wr_held[port] && (sn_spm.u_arb.wr_held_target[port] == TARGET_KV);
     end
   end
 
   i_held :
   assert property (@(posedge clk) !started ||
-      ((waiting == sn_spm.wr_held[CLIENT_WRITERS-1:0]) && (f_store_waiting == held_f_store) &&
-       (!waiting[WR_KV] || (waiting_kv_pos == sn_spm.wr_held_row[WR_KV]))));
+      ((waiting == sn_spm.u_arb.wr_held[CLIENT_WRITERS-1:0]) && (f_store_waiting == held_f_store) &&
+       (!waiting[WR_KV] || (waiting_kv_pos == sn_spm.u_arb.wr_held_row[WR_KV]))));
 
   i_accept :
   assert property (@(posedge clk) !started || !sn_spm.accept ||
-      ((sn_spm.rd_held == '0) && (sn_spm.wr_held == '0)));
+      ((sn_spm.u_arb.rd_held == '0) && (sn_spm.u_arb.wr_held == '0)));
 
   i_fill_write :
   assert property (@(posedge clk) !started || !u_spill.wr_valid ||
