@@ -308,7 +308,10 @@ has its region to itself keeps one beat per cycle with the same three-cycle
 read latency as before. A held read answers three cycles after its grant
 instead, which is later than three cycles after its handshake. The K/V sink
 pulse still comes two cycles after the last beat is taken, because no later
-read can pass that beat while it is held.
+read can pass that beat while it is held. The hold registers, the arbiters
+and the selection of each region's granted request are placed in
+``sn_spm_arb``, and ``sn_spm`` keeps the client ports, the regions and the
+response pipeline.
 
 The F store lies over the K and V code arrays, six 20-bit values to each
 128-bit word, which is why ``ffn_block_rows`` in ``sn_pkg`` derives the FFN

@@ -548,10 +548,10 @@ exception is not empty.
 and every client interface is a free input. The three storage blocks
 (``sn_spm_vec``, ``sn_spm_code`` and ``sn_spm_kv``) are cut out, so their data
 and ``room`` outputs are free in every cycle. This covers any behaviour of
-the banks, and the hold stage, arbitration, response pipeline, spill, fill and
-output FIFO are used as built. The clients follow the rules that ``sn_cmd``
-keeps, and every rule is stated on the ports of ``sn_spm``, ahead of its hold
-stage:
+the banks. The hold stage and arbiters in ``sn_spm_arb``, the response
+pipeline, the spill and fill and the output FIFO are used as built. The
+clients follow the rules that ``sn_cmd`` keeps, and every rule is stated on
+the ports of ``sn_spm``, ahead of its hold stage:
 
 - one operation at a time from take to done,
 - a spill or fill of 1 to C_CAP rows that fit the bank,
