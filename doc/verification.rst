@@ -255,6 +255,23 @@ Each line of ``kv_expect.hex`` must either match the model or still hold the
 fill of the buffer, and at least one line of the case must match, because the
 engine spills the records of every cached layer.
 
+Reads of the K/V buffers are checked against the writes. A read burst that
+overlaps a K/V write burst whose response has not yet been taken fails the
+test, and a write taken on AW in the same cycle counts as unanswered. The
+microarchitecture issues a fill only once every spill write has its response,
+and a slave may answer a read ahead of an earlier write, so an earlier read
+could return stale records. The log gives the number of K/V reads checked
+(``kv_reads_checked``).
+
+The memory model's plusargs ``+rd_lat``, ``+lat_jitter``, ``+r_gap_pct``,
+``+bp_pct`` and ``+b_delay`` set the read latency, its jitter, the share of
+cycles without R data, the share of cycles with each ready low, and the
+largest delay of a write response. Two more act on the write channel alone.
+``+w_bp_pct`` replaces ``+bp_pct`` for AWREADY and WREADY, so a test can hold
+writes off while reads flow, and ``+aw_hold=N`` keeps AWREADY low until a
+burst's AWVALID has waited N cycles. Without them the write readies draw from
+``+bp_pct`` exactly as before, and the random stream is unchanged.
+
 ``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
 generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test
 marked ``xfail`` runs and is reported, but its failure is a known issue listed
@@ -380,6 +397,97 @@ jobs by ``CNT_CYCLES`` (82,408 against 82,410 in ``cnt_ring_modes``).
 The high words of the counters stay zero in these tests, since none gets
 near 2^32 cycles or bytes, so bits 47:32 are only seen at zero. ``score_p65535`` reaches neither the last window nor a row index
 above 7, because scoring all 65,534 rows would take millions of cycles.
+
+Spills under write backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FFN phase writes its F store over the K/V bank, so it must not start
+while a spill still has records to read out of the bank. A spill stays open
+only while ``sn_dma`` cannot take its records, which happens once its four
+collected write bursts are full and AW or W is held low. The ``kv_spill_ffn``
+tests hold the write channel off with ``+w_bp_pct`` or ``+aw_hold`` and leave
+reads free, so the job reaches the FFN phase quickly and then waits for the
+spill. The first F store write then follows the spill's done as closely as
+the sequencer allows. An F store write that came early would overwrite records
+not yet read out, which the testbench sees as wrong K/V records in memory and
+wrong logits in the cached step. No window slides in these tests, so every
+record line of ``kv_expect.hex`` is compared.
+
+A cached decode spills one record of ``2 D + 8 H`` bytes, and the fill at
+the start of the layer has already waited for every earlier spill write to be
+answered, so the spill meets an empty write queue. At the reference shape the
+record is 18 beats and the collected bursts take it whole, so a decode spill
+there is done as soon as it is read out, whatever the bus does. The decode
+test therefore runs at H = 16, where a record is 72 beats, more than the 64
+beats of the collected bursts and the 4 W beats together. It holds each AW
+for 10,000 cycles, which is longer than the reads of the Q and O weights
+(4,096 beats each).
+
+The ports do not show when the FFN phase starts. As evidence that a spill was
+waited on, the log gives ``kv_write_stretch_max``, the longest run of cycles
+with K/V record data on AW or W still to be taken, and ``kv_read_gap_max``,
+the longest such run without any read or other write that ends in a read
+outside the K/V buffers. In a one-layer job a long gap is most likely the FFN
+phase waiting for the spill, but the ports cannot tell it from other pauses
+in reading. The
+cover point in the sequencer's checker records the nearest approach. The
+figures below are from one run at ``-j 2`` on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Job
+     - Write channel
+     - Spill waited on
+     - Job cycles
+     - ``kv_read_gap_max``
+   * - ``kv_spill_ffn_ref_p16``
+     - Reference shape, prefill of 16 rows and one cached decode
+     - ``+w_bp_pct=97``
+     - 16 records of 18 beats in every layer of the prefill
+     - 111,336
+     - 4,878
+   * - ``kv_spill_ffn_ref_p16_b300``
+     - The same with another image
+     - ``+w_bp_pct=97 +b_delay=300``
+     - The same
+     - 111,611
+     - 4,878
+   * - ``kv_spill_ffn_l1_h8``
+     - L=1, H=8, F=96, C=32, prefill of 12 rows and two cached decodes
+     - ``+w_bp_pct=97``
+     - 12 records of 36 beats
+     - 47,648
+     - 7,364
+   * - ``kv_spill_ffn_h16_p8``
+     - L=1, H=16, F=48, C=16, prefill of 8 rows and one cached decode
+     - ``+w_bp_pct=97``
+     - 8 records of 72 beats
+     - 63,072
+     - 4,082
+   * - ``kv_spill_ffn_cut_p20``
+     - Cut build, reference shape, prefill of 20 rows (FFN blocks of 9) and
+       one cached decode
+     - ``+w_bp_pct=97 +b_delay=300``
+     - 20 records of 18 beats in every layer of the prefill
+     - 148,415
+     - 5,766
+   * - ``kv_spill_ffn_decode_h16``
+     - L=1, H=16, F=48, C=8, prefill of one row and one cached decode
+     - ``+aw_hold=10000 +w_bp_pct=50 +b_delay=300``
+     - One record of 72 beats in each step
+     - 172,604
+     - 21,342
+
+Every test passed, with every K/V record line written as the model gives it.
+The two ``kv_aw_stall`` tests hold AR as well, through ``+bp_pct=95``. In
+``kv_aw_stall_p15`` the window slides in the last step, so its records are
+not compared and only the logits of its cached step depend on them. The K/V
+read check was shown to fail on a copy of the testbench that counted every
+K/V write burst as unanswered for ever. There ``kv_aw_stall_p5`` and
+``kv_spill_ffn_decode_h16`` both failed on their first fill read of a spilled
+record.
 
 Unit testbenches
 ----------------

@@ -78,6 +78,9 @@ module tb_axi_mem
   int unsigned lat_jitter = 0;
   int unsigned r_gap_pct = 0;
   int unsigned bp_pct = 0;
+  int unsigned w_bp_pct = 0;
+  int unsigned aw_hold = 0;
+  int unsigned aw_waited = 0;
   int unsigned b_delay = 0;
 
   longint unsigned cycle = 0;
@@ -94,7 +97,11 @@ module tb_axi_mem
     void'($value$plusargs("lat_jitter=%d", lat_jitter));
     void'($value$plusargs("r_gap_pct=%d", r_gap_pct));
     void'($value$plusargs("bp_pct=%d", bp_pct));
-    b_delay = bp_pct == 0 ? 0 : 8;
+    // Without +w_bp_pct the write readies draw as before, from bp_pct.
+    w_bp_pct = bp_pct;
+    void'($value$plusargs("w_bp_pct=%d", w_bp_pct));
+    void'($value$plusargs("aw_hold=%d", aw_hold));
+    b_delay = bp_pct == 0 && w_bp_pct == 0 ? 0 : 8;
     void'($value$plusargs("b_delay=%d", b_delay));
     random_ids = $test$plusargs("random_ids");
   end
@@ -208,6 +215,7 @@ module tb_axi_mem
     if (!rst_n) begin
       read_queue.delete();
       write_queue.delete();
+      aw_waited = 0;
       b_queue.delete();
       last_read_due = 0;
       arready <= 1'b0;
@@ -268,7 +276,9 @@ module tb_axi_mem
         write_queue.push_back(burst);
         write_bursts++;
       end
-      awready <= !chance(bp_pct);
+      // The draw comes first so that +aw_hold leaves the random stream alone.
+      aw_waited = awvalid && !awready ? aw_waited + 1 : 0;
+      awready <= !chance(w_bp_pct) && aw_waited >= aw_hold;
 
       // write data, a burst that gets an error response is dropped
       if (wvalid && wready) begin
@@ -290,7 +300,7 @@ module tb_axi_mem
       end
 
       // W is taken only behind an accepted address
-      wready <= write_queue.size() != 0 && !chance(bp_pct);
+      wready <= write_queue.size() != 0 && !chance(w_bp_pct);
 
       // write response
       if (bvalid && bready) void'(b_queue.pop_front());

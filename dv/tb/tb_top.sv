@@ -1167,6 +1167,13 @@ module tb_top
   logic [15:0] answered_error[bit [27:0]];
   int unsigned order_reports = 0;
   int unsigned strobe_reports = 0;
+  int unsigned kv_reads_checked = 0;
+  int unsigned kv_read_reports = 0;
+  longint unsigned kv_write_stretch = 0;
+  longint unsigned kv_write_stretch_max = 0;
+  longint unsigned kv_read_gap = 0;
+  longint unsigned kv_read_gap_max = 0;
+  bit kv_read_gap_void = 1'b0;
 
   function automatic void load_results(string path);
     int fd;
@@ -1268,6 +1275,38 @@ module tb_top
     end
   endfunction
 
+  function automatic bit in_cache(logic [31:0] address, int unsigned beats);
+    foreach (jobs[i]) begin
+      if (in_span(address, 16 * longint'(beats), jobs[i].kv, jobs[i].kv_bytes)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A read of K/V records must not overlap a write burst that has not had its
+  // response, because the slave may answer the read from memory the write has
+  // not reached yet. A write taken in the same cycle counts as open.
+  function automatic void check_kv_read(logic [31:0] address, int unsigned beats);
+    longint bytes = 16 * longint'(beats);
+    write_burst_t open_bursts[$];
+    if (!in_cache(address, beats)) return;
+    kv_reads_checked++;
+    open_bursts = {writes_open, writes_waiting};
+    if (awvalid && awready)
+      open_bursts.push_back('{address: awaddr, beats: int'(awlen) + 1, status: 1'b0, code: '0});
+    foreach (open_bursts[i]) begin
+      if (!in_span(address, bytes, open_bursts[i].address, 16 * longint'(open_bursts[i].beats)))
+        continue;
+      if (kv_read_reports++ < 4)
+        fail($sformatf(
+             "read burst at %08h, %0d beats, of K/V records overlaps the unanswered write burst at %08h",
+             address,
+             beats,
+             open_bursts[i].address
+             ));
+      return;
+    end
+  endfunction
+
   // Write strobes: all set, except on a generated token, which sets its own two
   // bytes. The prompt is never written, not even its word neighbours.
   function automatic void check_strobes(logic [31:0] line, logic [15:0] strobe);
@@ -1309,6 +1348,8 @@ module tb_top
     logic [15:0] strobe;
     bit status_answered;
     logic [7:0] status_code;
+    bit kv_writing;
+    bit gap_ended;
 
     status_answered = 1'b0;
     status_code = '0;
@@ -1322,8 +1363,33 @@ module tb_top
       answered_okay.delete();
       answered_error.delete();
       job_closed.delete();
+      kv_write_stretch = 0;
+      kv_read_gap = 0;
+      kv_read_gap_void = 1'b0;
       port_reset();
     end else begin
+
+      if (arvalid && arready) check_kv_read(araddr, int'(arlen) + 1);
+
+      // cycles in a row with K/V record data still to be taken
+      kv_writing = awvalid && in_cache(awaddr, int'(awlen) + 1);
+      if (writes_open.size() != 0 && in_cache(writes_open[0].address, writes_open[0].beats))
+        kv_writing = 1'b1;
+      kv_write_stretch = kv_writing ? kv_write_stretch + 1 : 0;
+      if (kv_write_stretch > kv_write_stretch_max) kv_write_stretch_max = kv_write_stretch;
+
+      // A stretch of K/V write traffic with no read and no other write, ended by
+      // a read outside the K/V buffers. The logits and token writes of a step
+      // void it, so the wait at the end of a step is not counted.
+      if (awvalid && !in_cache(awaddr, int'(awlen) + 1)) kv_read_gap_void = 1'b1;
+      gap_ended = arvalid && arready && !kv_read_gap_void && !in_cache(araddr, int'(arlen) + 1);
+      if (gap_ended && kv_read_gap > kv_read_gap_max) kv_read_gap_max = kv_read_gap;
+      if (arvalid && arready) begin
+        kv_read_gap = 0;
+        kv_read_gap_void = 1'b0;
+      end else if (kv_writing) begin
+        kv_read_gap++;
+      end
 
       // the status block waits for every data write response
       slot = awvalid ? status_slot(awaddr) : -1;
@@ -1702,6 +1768,9 @@ module tb_top
     $display("METRIC bytes_written=%0d", memory.bytes_written);
     $display("METRIC read_bursts=%0d", memory.read_bursts);
     $display("METRIC write_bursts=%0d", memory.write_bursts);
+    $display("METRIC kv_reads_checked=%0d", kv_reads_checked);
+    $display("METRIC kv_write_stretch_max=%0d", kv_write_stretch_max);
+    $display("METRIC kv_read_gap_max=%0d", kv_read_gap_max);
     $display("[tb] %0d expect lines compared, %0d mismatching", compared, mismatches);
     if (mismatches != 0) fail($sformatf("%0d of %0d expect lines mismatch", mismatches, compared));
     else if (compared == 0) fail("no expect line was compared");

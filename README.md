@@ -115,7 +115,7 @@ make lint test elab
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (274 tests), with write strobes, K/V records, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked | `make test` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (280 tests), with write strobes, K/V records, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked | `make test` |
 | Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
