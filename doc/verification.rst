@@ -270,7 +270,10 @@ largest delay of a write response. Two more act on the write channel alone.
 ``+w_bp_pct`` replaces ``+bp_pct`` for AWREADY and WREADY, so a test can hold
 writes off while reads flow, and ``+aw_hold=N`` keeps AWREADY low until a
 burst's AWVALID has waited N cycles. Without them the write readies draw from
-``+bp_pct`` exactly as before, and the random stream is unchanged.
+``+bp_pct`` as before, and the random stream is unchanged. Seven tests with
+backpressure (``kv_aw_stall_p5``, ``kv_aw_stall_p15``, ``ref_bp``,
+``syn_bp_lat150``, ``kv_h1``, ``kv_slide_c16`` and ``reset_write``) ran to
+the same job cycles on the testbench before and after the change.
 
 ``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
 generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test
