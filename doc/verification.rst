@@ -407,13 +407,14 @@ Spills under write backpressure
 The FFN phase writes its F store over the K/V bank, so it must not start
 while a spill still has records to read out of the bank. A spill stays open
 only while ``sn_dma`` cannot take its records, which happens once its four
-collected write bursts are full and AW or W is held low. The ``kv_spill_ffn``
+collected write bursts (DMA read and write paths, below) are full and AW or
+W is held low. The ``kv_spill_ffn``
 tests hold the write channel off with ``+w_bp_pct`` or ``+aw_hold`` and leave
 reads free, so the job reaches the FFN phase quickly and then waits for the
-spill. The first F store write then follows the spill's done as closely as
-the sequencer allows. An F store write that came early would overwrite records
-not yet read out, which the testbench sees as wrong K/V records in memory and
-wrong logits in the cached step. No window slides in these tests, so every
+spill. Each test is meant to make the first F store write follow the spill's
+done as closely as the sequencer allows. An F store write that came early
+would overwrite records not yet read out, which the testbench sees as wrong
+K/V records in memory and, where a later cached step reads them, wrong logits. No window slides in these tests, so every
 record line of ``kv_expect.hex`` is compared.
 
 A cached decode spills one record of ``2 D + 8 H`` bytes, and the fill at
@@ -432,9 +433,8 @@ with K/V record data on AW or W still to be taken, and ``kv_read_gap_max``,
 the longest such run without any read or other write that ends in a read
 outside the K/V buffers. In a one-layer job a long gap is most likely the FFN
 phase waiting for the spill, but the ports cannot tell it from other pauses
-in reading. The
-cover point in the sequencer's checker records the nearest approach. The
-figures below are from one run at ``-j 2`` on the shared machine.
+in reading. The figures below are from one run at ``-j 2`` on the shared
+machine.
 
 .. list-table::
    :header-rows: 1
