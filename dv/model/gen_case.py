@@ -124,6 +124,10 @@ def make_parser():
     parser.add_argument("--axi-error-at", type=int, default=1,
                         help="logits row (scoring), or generation step, of a write error")
     parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")
+    parser.add_argument("--abort-on", metavar="EVENT[:COUNT][:DELAY]",
+                        help="ABORT job 0 DELAY cycles after its COUNT-th burst of an event: "
+                             "weight, weight.LAYER.MATRIX, kv-spill, kv-fill, logits, or "
+                             "attention.LAYER (reads of q, then DELAY cycles of a quiet bus)")
     parser.add_argument("--abort-wait", type=int, default=ABORT_BOUND,
                         help="cycles allowed from ABORT to the interrupt")
     parser.add_argument("--image-at-edge", action="store_true",
@@ -160,7 +164,7 @@ def main():
         unused_bits=args.unused_bits, reg_checks=args.reg_checks,
         trace_steps=tuple(args.trace), axi_error=args.axi_error,
         axi_error_on=args.axi_error_on, axi_error_at=args.axi_error_at,
-        abort_after=args.abort_after,
+        abort_after=args.abort_after, abort_on=args.abort_on,
         abort_wait=args.abort_wait, image_at_edge=args.image_at_edge,
         ring_base=args.ring_base, data_base=args.data_base, skip_slots=args.skip_slots)
 

@@ -241,6 +241,7 @@ module tb_top
   bit reset_done = 1'b0;
   bit read_counters = 1'b0;
   bit log_writes = 1'b0;
+  bit log_reads = 1'b0;
   longint unsigned reset_at = 0;
   longint unsigned reset_at_write = 0;
   longint unsigned max_cycles = 50_000_000;
@@ -460,6 +461,52 @@ module tb_top
     if (rst_n && awvalid && awready && awaddr == aw_watch) begin
       aw_watch_hit   = 1'b1;
       aw_watch_cycle = cycle;
+    end
+  end
+
+  // bursts in an address range, and the last handshake on any AXI channel
+
+  bit burst_watch = 1'b0;
+  bit burst_watch_read = 1'b0;
+  logic [31:0] burst_watch_first = '0;
+  logic [31:0] burst_watch_last = '0;
+  int unsigned burst_watch_hits = 0;
+  logic [31:0] burst_watch_address = '0;
+  longint unsigned last_handshake = 0;
+  logic [31:0] last_read_address = '0;
+  logic [31:0] last_write_address = '0;
+  longint unsigned last_read_cycle = 0;
+  longint unsigned last_write_cycle = 0;
+
+  always @(posedge clk) begin
+    logic [31:0] address;
+    bit taken;
+    if (rst_n) begin
+      if ((arvalid && arready) || (awvalid && awready) || (rvalid && rready) ||
+          (wvalid && wready) || (bvalid && bready))
+        last_handshake = cycle;
+      if (arvalid && arready) begin
+        last_read_address = araddr;
+        last_read_cycle   = cycle;
+        if (log_reads)
+          $display(
+              "[tb] cycle %0d (doorbell +%0d): read burst %08h, %0d beats",
+              cycle,
+              cycle - doorbell_cycle,
+              araddr,
+              int'(arlen) + 1
+          );
+      end
+      if (awvalid && awready) begin
+        last_write_address = awaddr;
+        last_write_cycle   = cycle;
+      end
+      taken   = burst_watch_read ? arvalid && arready : awvalid && awready;
+      address = burst_watch_read ? araddr : awaddr;
+      if (burst_watch && taken && address >= burst_watch_first && address <= burst_watch_last) begin
+        burst_watch_hits++;
+        burst_watch_address = address;
+      end
     end
   end
 
@@ -701,6 +748,61 @@ module tb_top
             return;
           end
         end
+      end
+
+      // WAIT_BURST AR|AW first last count limit
+      "WAIT_BURST": begin
+        if (fields != 6 || (words[1] != "AR" && words[1] != "AW")) begin
+          fail($sformatf("%s: expected WAIT_BURST AR|AW first last count limit", where));
+          ok = 1'b0;
+          return;
+        end
+        burst_watch_read = words[1] == "AR";
+        burst_watch_first = 32'(hex_value(words[2]));
+        burst_watch_last = 32'(hex_value(words[3]));
+        burst_watch_hits = 0;
+        burst_watch = 1'b1;
+        limit = decimal_value(words[5]);
+        for (longint unsigned waited = 0;; waited++) begin
+          @(negedge clk);
+          if (abort_program) return;
+          if (burst_watch_hits >= int'(decimal_value(words[4]))) break;
+          if (waited >= limit) begin
+            burst_watch = 1'b0;
+            fail($sformatf(
+                 "%s: %0d bursts in the range after %0d cycles", where, burst_watch_hits, limit));
+            dump_registers();
+            ok = 1'b0;
+            return;
+          end
+        end
+        burst_watch = 1'b0;
+        $display("[tb] cycle %0d: %s burst %0d at %08h in %08h..%08h", cycle, words[1],
+                 burst_watch_hits, burst_watch_address, burst_watch_first, burst_watch_last);
+      end
+
+      // WAIT_QUIET cycles limit: no handshake on any AXI channel for that long
+      "WAIT_QUIET": begin
+        longint unsigned quiet;
+        if (fields != 3) begin
+          fail($sformatf("%s: expected WAIT_QUIET cycles limit", where));
+          ok = 1'b0;
+          return;
+        end
+        quiet = limit;
+        limit = decimal_value(words[2]);
+        start = cycle;
+        forever begin
+          @(negedge clk);
+          if (abort_program) return;
+          if (cycle - last_handshake > quiet) break;
+          if (cycle - start >= limit) begin
+            fail($sformatf("%s: the bus was never quiet for %0d cycles", where, quiet));
+            ok = 1'b0;
+            return;
+          end
+        end
+        $display("[tb] cycle %0d: no AXI handshake since cycle %0d", cycle, last_handshake);
       end
 
       "DELAY": begin
@@ -1301,6 +1403,123 @@ module tb_top
     end
   endfunction
 
+  // ABORT to idle at the ports
+
+  // The time runs from the access cycle of the ABORT write to the cycle in
+  // which BUSY reads 0 and irq rises, which is the cycle after the last BUSY
+  // cycle that the status write response gives. A job counts as running when
+  // its descriptor was requested after the last status write response, so an
+  // ABORT a few cycles after a doorbell is measured but not bounded here.
+  localparam longint ABORT_LIMIT = 2000;
+
+  bit abort_armed = 1'b0;
+  bit abort_job_running = 1'b0;
+  bit abort_irq_before = 1'b0;
+  longint abort_write = -1;
+  longint abort_end = -1;
+  longint abort_worst = -1;
+  int unsigned abort_count = 0;
+  int unsigned abort_drain_reports = 0;
+  bit job_requested = 1'b0;
+  logic [1:0] irq_enable_bits = '0;
+  int unsigned reads_open = 0;
+
+  function automatic void abort_reset();
+    if (abort_armed)
+      $display(
+          "[tb] ABORT written in cycle %0d not measured: reset before its completion", abort_write
+      );
+    abort_armed = 1'b0;
+    abort_end = -1;
+    job_requested = 1'b0;
+    irq_enable_bits = '0;
+    reads_open = 0;
+  endfunction
+
+  function automatic void abort_finish(longint c);
+    longint taken = c - abort_write;
+    abort_count++;
+    if (taken > abort_worst) abort_worst = taken;
+    $display("[tb] ABORT written in cycle %0d, idle with irq in cycle %0d", abort_write, c);
+    $display("METRIC abort_cycles%s=%0d", abort_count == 1 ? "" : $sformatf("_%0d", abort_count),
+             taken);
+    if (abort_job_running && taken > ABORT_LIMIT)
+      fail($sformatf(
+           "ABORT written in cycle %0d reached idle after %0d cycles, the limit is %0d",
+           abort_write,
+           taken,
+           ABORT_LIMIT
+           ));
+    abort_armed = 1'b0;
+    abort_end   = -1;
+  endfunction
+
+  // One clock edge, closing cycle c, after the scoreboard has seen its handshakes
+  function automatic void abort_step(bit response, logic [1:0] resp);
+    longint c = longint'(cycle);
+    bit access = psel && penable && pready && pwrite && pstrb == 4'hF;
+    bit status_raised;
+
+    if (arvalid && arready) reads_open++;
+    if (rvalid && rready && rlast && reads_open != 0) reads_open--;
+
+    // no burst of the aborted job open when its status block goes out
+    status_raised = awvalid && status_slot(awaddr) >= 0;
+    if (abort_armed && abort_end < 0 && status_raised && reads_open != 0 &&
+        abort_drain_reports < 4) begin
+      abort_drain_reports++;
+      fail($sformatf(
+           "status block at %08h raised after ABORT with %0d read bursts open", awaddr, reads_open
+           ));
+    end
+
+    // completion and irq of cycle c
+    if (abort_armed && abort_end >= 0 && c == abort_end - 1 && !abort_irq_before &&
+        irq_enable_bits[1] && irq)
+      fail($sformatf("irq high in cycle %0d, before the completion of the aborted job", c));
+    if (abort_armed && abort_end >= 0 && c == abort_end) begin
+      if (!abort_irq_before && irq_enable_bits[1] && !irq)
+        fail($sformatf(
+             "irq low in cycle %0d, the status write response of the aborted job gives it high", c
+             ));
+      abort_finish(c);
+    end
+    if (abort_armed && abort_end < 0 && abort_job_running && c == abort_write + ABORT_LIMIT)
+      fail($sformatf(
+           "ABORT written in cycle %0d: no status write response within %0d cycles",
+           abort_write,
+           ABORT_LIMIT
+           ));
+
+    // status write response, then the descriptor request of the next job
+    if (response) begin
+      if (abort_armed && abort_end < 0) abort_end = c + completion_lag(resp) + 1;
+      job_requested = 1'b0;
+    end
+    if (arvalid && descriptor_address(araddr)) job_requested = 1'b1;
+
+    // APB writes taken at this edge
+    if (access && paddr == REG_IRQ_ENABLE) irq_enable_bits = pwdata[1:0];
+    if (access && paddr == REG_CTRL && pwdata[1] && !abort_armed) begin
+      abort_armed = 1'b1;
+      abort_write = c;
+      abort_end = -1;
+      abort_job_running = job_requested;
+      abort_irq_before = irq;
+      $display(
+          "[tb] cycle %0d: ABORT written, %0s, %0d read and %0d write bursts open, last AR %08h in cycle %0d, last AW %08h in cycle %0d",
+          c, job_requested ? "a job running" : "no job seen running", reads_open, data_writes_open,
+          last_read_address, last_read_cycle, last_write_address, last_write_cycle);
+      $display("METRIC abort_reads_open=%0d", reads_open);
+      $display("METRIC abort_writes_open=%0d", data_writes_open);
+    end else if (access && paddr == REG_CTRL && pwdata[0] && abort_armed && abort_end < 0 &&
+                 !abort_job_running) begin
+      $display("[tb] ABORT written in cycle %0d while no job was seen running, not measured",
+               abort_write);
+      abort_armed = 1'b0;
+    end
+  endfunction
+
   always @(posedge clk) begin
     int slot;
     write_burst_t burst;
@@ -1323,6 +1542,7 @@ module tb_top
       answered_error.delete();
       job_closed.delete();
       port_reset();
+      abort_reset();
     end else begin
 
       // the status block waits for every data write response
@@ -1400,6 +1620,7 @@ module tb_top
       end
 
       if (cycle_check) port_step(status_answered, bresp, status_code);
+      abort_step(status_answered, bresp);
     end
   end
 
@@ -1694,6 +1915,13 @@ module tb_top
     if (finishing) return;
     finishing = 1'b1;
     if (reason != "") fail(reason);
+    if (abort_armed && abort_job_running)
+      fail($sformatf("ABORT written in cycle %0d with a job running never completed", abort_write));
+    else if (abort_armed)
+      $display(
+          "[tb] ABORT written in cycle %0d while no job was seen running, not measured", abort_write
+      );
+    if (abort_count > 1) $display("METRIC abort_cycles_worst=%0d", abort_worst);
     mismatches = compare_memory(compared);
     check_status_counts();
     check_kv_lines();
@@ -1748,6 +1976,7 @@ module tb_top
     end
     if ($test$plusargs("counters")) read_counters = 1'b1;
     if ($test$plusargs("log_writes")) log_writes = 1'b1;
+    if ($test$plusargs("log_reads")) log_reads = 1'b1;
     void'($value$plusargs("min_reads_open=%d", min_reads_open));
     if ($test$plusargs("counter_check")) begin
       counter_check = 1'b1;

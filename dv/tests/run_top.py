@@ -261,7 +261,8 @@ def main():
             found = outcome["metrics"]
             metrics = " ".join(f"{key}={value}" for key, value in found.items()
                                if key in ("job_cycles", "bytes_read", "bytes_written",
-                                          "cnt_bitlinear", "cnt_busy"))
+                                          "cnt_bitlinear", "cnt_busy", "abort_cycles",
+                                          "abort_cycles_worst", "cycles"))
             if int(found.get("cnt_bitlinear", 0)):
                 fraction = int(found.get("cnt_busy", 0)) / int(found["cnt_bitlinear"])
                 metrics += f" busy_fraction={fraction:.3f}"

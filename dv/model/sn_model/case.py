@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from .image import ImageOptions, build_image, layout
+from .image import MATRIX_INDEX, ImageOptions, build_image, layout
 from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
                    SCORING, SLOT_BYTES, STATUS_OFFSET, Descriptor, JobResult, Status, Step,
                    boundary_word, descriptor_faults, run_job, scoring_windows, xorshift_words)
@@ -88,6 +88,7 @@ class CaseSpec:
     axi_error_on: str = "weight"    # weight read, logits row write or token write
     axi_error_at: int = 1           # logits row, or step of the token, for a write error
     abort_after: int = None         # cycles from the doorbell to ABORT of job 0
+    abort_on: str = None            # bus event of job 0 that triggers its ABORT
     abort_wait: int = ABORT_BOUND
     image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
     ring_base: int = RING_BASE
@@ -625,11 +626,80 @@ def _status_checks(read, job):
     read(REG_ERR_SLOT, job.slot, 0xFFFF)
 
 
+# quiet cycles that mark attention when no delay is given
+ATTENTION_QUIET = 500
+
+
+def _matrix_range(job, layer, name):
+    """Burst addresses inside one weight matrix of job 0.
+
+    Matrices start 8 bytes past a line, so the lines at both ends are shared
+    with the neighbours. We leave them out, because a burst that starts in
+    such a line can belong to the matrix before.
+    """
+    d = job.descriptor
+    shape = d.shape
+    if name not in MATRIX_INDEX or not 0 <= layer < shape.L:
+        raise ValueError(f"no matrix {name} in layer {layer}")
+    matrix = MATRIX_INDEX[name]
+    rows, columns = shape.matrix_dims(matrix)
+    start = d.image + layout(shape).O_T + shape.trit_index(layer, matrix, 0, 0) // 4
+    end = start + rows * columns // 4
+    return align(start, LINE), end - end % LINE - 1
+
+
+def _abort_trigger(case, job, cycles):
+    """apb.txt lines that wait for the bus event of --abort-on.
+
+    EVENT[:COUNT][:DELAY] names the COUNT-th burst of job 0 in a region, then
+    DELAY cycles. weight is every trit of the image and weight.L.M one matrix.
+    attention.L waits for the COUNT-th read of the q matrix of layer L, then
+    for DELAY cycles with no handshake on any channel, since attention itself
+    moves nothing over the bus.
+    """
+    fields = case.abort_on.split(":")
+    if len(fields) > 3 or not fields[0]:
+        raise ValueError("--abort-on takes EVENT[:COUNT][:DELAY]")
+    event = fields[0].split(".")
+    count = int(fields[1]) if len(fields) > 1 and fields[1] else 1
+    delay = int(fields[2]) if len(fields) > 2 else None
+    d = job.descriptor
+    sections = layout(d.shape)
+    if event[0] == "weight" and len(event) == 1:
+        first = d.image + sections.O_T
+        channel, first, last = "AR", first - first % LINE, d.image + sections.O_A - 1
+    elif event[0] == "weight" and len(event) == 3:
+        channel, (first, last) = "AR", _matrix_range(job, int(event[1]), event[2])
+    elif event[0] == "attention" and len(event) == 2:
+        channel, (first, last) = "AR", _matrix_range(job, int(event[1]), "q")
+    elif event[0] in ("kv-spill", "kv-fill") and len(event) == 1:
+        if not job.sizes["kv"]:
+            raise ValueError(f"{event[0]} needs --kv")
+        channel = "AW" if event[0] == "kv-spill" else "AR"
+        first, last = d.kv, d.kv + job.sizes["kv"] - 1
+    elif event[0] == "logits" and len(event) == 1:
+        channel, first, last = "AW", d.logits, d.logits + job.sizes["logits"] - 1
+    else:
+        raise ValueError(f"unknown abort event {fields[0]}")
+    if count < 1:
+        raise ValueError("the burst count starts at 1")
+
+    lines = [f"WAIT_BURST {channel} {first:08X} {last:08X} {count} {cycles}"]
+    if event[0] == "attention":
+        lines.append(f"WAIT_QUIET {ATTENTION_QUIET if delay is None else delay} {cycles}")
+    elif delay:
+        lines.append(f"DELAY {delay}")
+    return lines
+
+
 def _abort_program(case, placed, ring_size, cycles, lines, read, write):
-    """Abort job 0 a fixed time after its doorbell, then run the rest."""
+    """Abort job 0 a fixed time after its doorbell or after a bus event, then run the rest."""
     victim = placed[0]
     write(REG_RING_TAIL, 1)
-    lines.append(f"DELAY {case.abort_after}")
+    if case.abort_on is not None:
+        lines += _abort_trigger(case, victim, cycles)
+    else:
+        lines.append(f"DELAY {case.abort_after}")
     write(REG_CTRL, CTRL_ABORT)
     lines.append(f"WAIT_IRQ {case.abort_wait}")
     lines.append(f"WAIT_IDLE {case.abort_wait}")
@@ -703,7 +773,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
 
     # doorbells, each batch checked and cleared before the next
     count = len(placed)
-    if case.abort_after is not None:
+    if case.abort_after is not None or case.abort_on is not None:
         _abort_program(case, placed, ring_size, cycles, lines, read, write)
         batches = []
     elif case.doorbell == "wrap":
@@ -742,7 +812,10 @@ def build_case(case, out_dir):
     shape = case.shape
     count = len(case.jobs)
     ring_size = case.ring_size or case.skip_slots + count + 1
-    if case.skip_slots and (case.doorbell != "once" or case.abort_after is not None):
+    aborted = case.abort_after is not None or case.abort_on is not None
+    if case.abort_after is not None and case.abort_on is not None:
+        raise ValueError("an abort goes either after a time or on a bus event")
+    if case.skip_slots and (case.doorbell != "once" or aborted):
         raise ValueError("zero descriptors ahead of the jobs need a single doorbell and no abort")
     if case.doorbell not in ("once", "each", "wrap"):
         raise ValueError(f"unknown doorbell {case.doorbell}")
@@ -750,9 +823,9 @@ def build_case(case, out_dir):
         raise ValueError("a wrap case uses a ring of exactly as many slots as jobs")
     if case.doorbell != "wrap" and ring_size <= case.skip_slots + count:
         raise ValueError("the ring needs a free slot beyond the jobs")
-    if case.abort_after is not None and (count < 2 or case.doorbell != "once"):
+    if aborted and (count < 2 or case.doorbell != "once"):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
-    if case.abort_after is not None and case.axi_error:
+    if aborted and case.axi_error:
         raise ValueError("an abort and a bus error do not go in one case")
 
     memory = Memory()
@@ -787,7 +860,7 @@ def build_case(case, out_dir):
 
     if case.axi_error:
         errors += _inject_axi_error(case, placed, image_base, shape)
-    if case.abort_after is not None:
+    if aborted:
         _inject_abort(placed)
     for job in placed:
         if job.work is None:
@@ -867,8 +940,8 @@ def build_case(case, out_dir):
         "image_base": f"{image_base:08X}",
         "image_bytes": len(image),
         "memory_top": f"{memory.top():08X}",
-        "cycles_bound": cycles + (0 if case.abort_after is None
-                                  else case.abort_after + case.abort_wait),
+        "cycles_bound": cycles + (0 if not aborted
+                                  else (case.abort_after or 0) + case.abort_wait),
     }
     if all(job.result.status.code in (OK, BAD_DESCRIPTOR) for job in placed):
         meta["busy_cycles"] = sum(_busy_cycles(job) for job in placed

@@ -162,6 +162,50 @@ def test_abort(tmp_path):
     assert program.index("W 018 00000002") > abort
 
 
+def test_abort_on_bus_event(tmp_path):
+    # L=2, D=32, F=48: 8,704 trits a layer, down at trit 7,168 with 1,536 trits
+    case = CaseSpec(name="abort_on", shape=SMALL, jobs=two_jobs(), abort_on="weight.1.down:3:40")
+    placed = build_case(case, tmp_path / "down")
+    image = placed[0].descriptor.image
+    start = image + 8 + (8704 + 7168) // 4
+    end = start + 1536 // 4
+    first = start + (-start) % 16
+    last = end - end % 16 - 1
+    assert [job.result.status.code for job in placed] == [ABORTED, OK]
+    program = (tmp_path / "down" / "apb.txt").read_text().splitlines()
+    abort = program.index("W 008 00000002")
+    assert program[abort - 2].split()[:5] == ["WAIT_BURST", "AR", f"{first:08X}",
+                                              f"{last:08X}", "3"]
+    assert program[abort - 1] == "DELAY 40"
+    assert program[abort + 1] == "WAIT_IRQ 2000"
+
+    # records of 2D + 8H = 72 bytes take 80, for L C = 16 positions
+    jobs = [JobSpec(prompt_length=5, N=3, kv_en=True, prompt_index=index) for index in range(2)]
+    case = CaseSpec(name="abort_on", shape=SMALL, jobs=jobs, abort_on="kv-fill")
+    placed = build_case(case, tmp_path / "fill")
+    kv = placed[0].descriptor.kv
+    program = (tmp_path / "fill" / "apb.txt").read_text().splitlines()
+    abort = program.index("W 008 00000002")
+    assert program[abort - 1].split()[:5] == ["WAIT_BURST", "AR", f"{kv:08X}",
+                                              f"{kv + 16 * 80 - 1:08X}", "1"]
+
+    case = CaseSpec(name="abort_on", shape=SMALL, jobs=two_jobs(), abort_on="attention.0:2")
+    build_case(case, tmp_path / "attention")
+    program = (tmp_path / "attention" / "apb.txt").read_text().splitlines()
+    abort = program.index("W 008 00000002")
+    assert program[abort - 2].split()[:2] == ["WAIT_BURST", "AR"]
+    assert program[abort - 2].split()[4] == "2"
+    assert program[abort - 1].split()[:2] == ["WAIT_QUIET", "500"]
+
+    for event in ("kv-spill", "weight.2.q", "head"):
+        with pytest.raises(ValueError):
+            build_case(CaseSpec(name="bad", shape=SMALL, jobs=two_jobs(), abort_on=event),
+                       tmp_path / "bad")
+    with pytest.raises(ValueError, match="either"):
+        build_case(CaseSpec(name="bad", shape=SMALL, jobs=two_jobs(), abort_after=10,
+                            abort_on="logits"), tmp_path / "bad")
+
+
 def test_image_at_edge(tmp_path):
     shape = Shape(L=4, H=1, F=48, V=68, C=8, P_ROPE=8)
     case = CaseSpec(name="edge", shape=shape, jobs=[JobSpec(prompt_length=4, N=2)],
