@@ -232,6 +232,123 @@ its setup phase just before it (``ACROSS``), which must never see PREADY. The
 plusargs ``+first_access`` and ``+pprot`` choose the access after the
 testbench's own resets and the value driven on ``pprot``.
 
+The abort tests post two jobs and write ``ABORT`` while job 0 runs, then
+enable the ring again and check that job 1 ends with every logit and token
+equal to the model. ``gen_case.py --abort-after N`` writes ``ABORT`` N cycles
+after the doorbell. ``--abort-on EVENT[:COUNT][:DELAY]`` writes it DELAY
+cycles after the COUNT-th burst of job 0 in one address region, which the
+program waits for with ``WAIT_BURST AR|AW first last count limit``. The events
+are ``weight`` (reads of the trits, or of one matrix as in ``weight.1.down``),
+``kv-spill`` and ``kv-fill`` (writes and reads of the K/V cache) and
+``logits`` (writes of the logits buffer). A matrix region leaves out the line
+it shares with each neighbour, because the matrices start 8 bytes past a
+line. Attention moves nothing over the bus, so ``attention.L`` waits for the
+first read of the q matrix of layer L and then, with ``WAIT_QUIET``, for DELAY
+cycles without a handshake on any channel. A trace of every AR
+(``+log_reads``) showed about 8,500 cycles from the first q read of the first
+32-row block of layer 0 to its first o read in ``abort_on_attention``, and the
+q reads and the q matmul take well under 1,000 of them. An ``ABORT`` 3,000
+quiet cycles in therefore falls in attention, but that is inferred from the
+trace and cannot be seen at the ports.
+
+For every ``ABORT`` write the testbench takes the time to idle at the ports.
+It runs from the access cycle of the write to the first cycle in which
+``BUSY`` reads 0, one cycle after the last ``BUSY`` cycle that the status
+write response gives (interface specification, Counters). It must be at
+most 2,000 cycles when a job was running, which the testbench takes to mean
+that a descriptor was requested after the last status write response. When
+``ERROR`` is enabled and ``irq`` was low at the write, ``irq`` must rise in
+exactly that cycle. No read burst may be open when the aborted job raises its
+status write on AW, where a last R beat in the same cycle counts as done, and
+the scoreboard already fails a status write with a data write unanswered. The
+log gives ``METRIC abort_cycles``, and ``abort_reads_open`` and
+``abort_writes_open`` for the bursts open at the write. An ``ABORT`` while no
+job was seen running, such as the idle one of ``audit_apb_regs``, is logged
+and not measured. The tests below read with 150 cycles of latency
+(``+rd_lat=150``), and the figures are from seed 1. ``+r_gap_pct`` holds
+back R beats at random, so the later beats of a burst come after more than
+150 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ``--abort-on``
+     - More memory options
+     - Reads and writes open at the write
+     - Cycles to idle
+   * - ``abort_on_weight``
+     - ``weight.2.gate:3``
+     -
+     - 5, 0
+     - 273
+   * - ``abort_on_weight_bp``
+     - ``weight.1.down:8``
+     - ``+bp_pct=30 +r_gap_pct=20 +b_delay=20``
+     - 11, 0
+     - 431
+   * - ``abort_on_weight_gaps``
+     - ``weight.3.up:6``
+     - ``+bp_pct=30 +r_gap_pct=30 +b_delay=20``
+     - 16, 0
+     - 353
+   * - ``abort_on_attention``
+     - ``attention.1:1:3000``
+     -
+     - 0, 0
+     - 18
+   * - ``abort_on_attention_bp``
+     - ``attention.0:1:3000``
+     - ``+bp_pct=30 +b_delay=20``
+     - 0, 0
+     - 22
+   * - ``abort_on_kv_spill``
+     - ``kv-spill:3``
+     -
+     - 16, 2
+     - 374
+   * - ``abort_on_kv_spill_bp``
+     - ``kv-spill:3``
+     - ``+bp_pct=50 +b_delay=150``
+     - 14, 4
+     - 425
+   * - ``abort_on_kv_spill_gaps``
+     - ``kv-spill:3``
+     - ``+bp_pct=50 +r_gap_pct=30 +b_delay=150``
+     - 16, 4
+     - 503
+   * - ``abort_on_kv_fill``
+     - ``kv-fill:2`` (in the first cached decode step)
+     -
+     - 3, 0
+     - 197
+   * - ``abort_on_kv_fill_bp``
+     - ``kv-fill:4``
+     - ``+bp_pct=30 +r_gap_pct=20 +b_delay=20``
+     - 5, 0
+     - 223
+   * - ``abort_on_logits``
+     - ``logits:10`` (V = 4096)
+     -
+     - 14, 1
+     - 192
+   * - ``abort_on_logits_bp``
+     - ``logits:20``
+     - ``+bp_pct=50 +b_delay=150``
+     - 7, 1
+     - 287
+
+The 104 tests that ``run_top.py -k abort`` selects passed, and 103 of them
+measured an abort. ``audit_reset_abort_drain`` resets the engine before its
+abort completes. The largest time was 503 cycles, in
+``abort_on_kv_spill_gaps``, where 16 reads and 4 writes were open and R beats
+were held back past the 150 cycles of latency. The largest of the tests with
+fixed abort times was 175 cycles, in ``abort_head``. We ran seven of these
+tests on a copy of the testbench with the limit at 300 cycles and the
+expected idle cycle one cycle late. All seven failed on the ``irq`` check, and
+``abort_on_kv_spill``, ``abort_on_kv_spill_bp`` and ``abort_on_weight_bp``
+also failed on the limit.
+
 The scoreboard also counts, from the write responses, the tokens and rows of
 each job that were answered OKAY from the first, and checks the count against
 the status block, the model's range and the fault-free run. A status block
@@ -714,7 +831,7 @@ checks completion by age 39 at depth 52, which covers every abort up to step
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
 specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
-must come within 1,999 cycles of the write. The 91 tests selected by
+must come within 1,999 cycles of the write. The 104 tests selected by
 ``run_top.py -k abort`` passed with the checker in place. On a copy with the
 limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
 checker does see the aborts of these tests.
