@@ -347,7 +347,11 @@ fixed abort times was 175 cycles, in ``abort_head``. We ran seven of these
 tests on a copy of the testbench with the limit at 300 cycles and the
 expected idle cycle one cycle late. All seven failed on the ``irq`` check, and
 ``abort_on_kv_spill``, ``abort_on_kv_spill_bp`` and ``abort_on_weight_bp``
-also failed on the limit.
+also failed on the limit. On another copy, which keeps each read burst open
+for 100 cycles after its last beat, the ten tests tried that had reads open
+at the write all failed on the drain check. With 8 cycles in place of 100 the
+16 tests tried passed, so in those the status write comes more than 8 cycles
+after the last read beat.
 
 The scoreboard also counts, from the write responses, the tokens and rows of
 each job that were answered OKAY from the first, and checks the count against
