@@ -51,7 +51,9 @@ def outcome(workdir, returncode, timed_out):
 def run_task(cwd, sby_file, task, prefix, limit):
     """Runs one task in its own process group and returns (status, has_trace, seconds, workdir)."""
     workdir = Path(f"{prefix}_{task}" if task else prefix)
-    command = [SBY, "-f", "--prefix", str(prefix), str(sby_file)]
+    # Tasks of one file run at once, and with --prefix they would share one
+    # status database, which a starting task clears under a running one
+    command = [SBY, "-f", "-d", str(workdir), str(sby_file)]
     if task:
         command.append(task)
     log = Path(f"{workdir}.log")
