@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 35
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top cmd_spill_formal sn_pkg.sv sn_cmd_layer.sv cmd_spill_track.sv cmd_spill_formal.sv
+prep -top cmd_spill_formal
+
+[files]
+rtl/pkg/sn_pkg.sv
+rtl/cmd/sn_cmd_layer.sv
+dv/formal/cmd_spill_track.sv
+dv/formal/cmd_spill_formal.sv

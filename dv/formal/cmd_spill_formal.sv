@@ -1,0 +1,170 @@
+// Formal top: the sequencer of sn_cmd with its job and units free, for the spill rules
+module cmd_spill_formal
+  import sn_pkg::*;
+#(
+    parameter int FFN_ROWS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic halt,
+
+    input logic run_valid,
+    input logic run_prefill,
+    input logic run_last_only,
+    input logic run_decode,
+    input logic run_spill,
+    input logic [COUNT_W-1:0] run_rows,
+    input logic [COUNT_W-1:0] run_head_first,
+    input logic [LAYER_W:0] layers,
+    input logic [ADDR_W-1:0] logit_addr,
+    input logic [31:0] rand_word,
+
+    input logic tok_rd_valid,
+    input logic [TOKEN_W-1:0] tok_rd_token,
+
+    input logic wld_ready,
+    input logic wld_done,
+    input logic tmx_ready,
+    input logic tmx_done,
+    input logic nrm_ready,
+    input logic nrm_done,
+    input logic att_ready,
+    input logic att_done,
+    input logic head_ready,
+    input logic head_op_done,
+    input logic [TOKEN_W-1:0] head_data,
+    input logic spm_ready,
+    input logic spm_done,
+    input logic bus_wr_idle,
+    input logic sink_kv_done,
+    input logic sink_ffn_done
+);
+
+  logic run_done;
+  logic tok_rd;
+  logic [POS_W-1:0] tok_rd_row;
+  logic head_done;
+  logic [TOKEN_W-1:0] head_token;
+  op_t op;
+  logic wld_valid;
+  logic tmx_valid;
+  logic nrm_valid;
+  logic att_valid;
+  logic head_valid;
+  logic spm_valid;
+
+  // Design under proof
+  sn_cmd_layer #(
+      .FFN_ROWS(FFN_ROWS)
+  ) u_layer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .halt(halt),
+      .run_valid(run_valid),
+      .run_prefill(run_prefill),
+      .run_last_only(run_last_only),
+      .run_decode(run_decode),
+      .run_spill(run_spill),
+      .run_rows(run_rows),
+      .run_head_first(run_head_first),
+      .layers(layers),
+      .logit_addr(logit_addr),
+      .rand_word(rand_word),
+      .run_done(run_done),
+      .tok_rd(tok_rd),
+      .tok_rd_row(tok_rd_row),
+      .tok_rd_valid(tok_rd_valid),
+      .tok_rd_token(tok_rd_token),
+      .head_done(head_done),
+      .head_token(head_token),
+      .op(op),
+      .wld_valid(wld_valid),
+      .wld_ready(wld_ready),
+      .wld_done(wld_done),
+      .tmx_valid(tmx_valid),
+      .tmx_ready(tmx_ready),
+      .tmx_done(tmx_done),
+      .nrm_valid(nrm_valid),
+      .nrm_ready(nrm_ready),
+      .nrm_done(nrm_done),
+      .att_valid(att_valid),
+      .att_ready(att_ready),
+      .att_done(att_done),
+      .head_valid(head_valid),
+      .head_ready(head_ready),
+      .head_op_done(head_op_done),
+      .head_data(head_data),
+      .spm_valid(spm_valid),
+      .spm_ready(spm_ready),
+      .spm_done(spm_done),
+      .bus_wr_idle(bus_wr_idle),
+      .sink_kv_done(sink_kv_done),
+      .sink_ffn_done(sink_ffn_done)
+  );
+
+  // Reset in the first cycle
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assume property (@(posedge clk) started || !rst_n);
+
+endmodule
+
+// The tracker sits inside sn_cmd_layer so that its invariants can name the loop state
+bind sn_cmd_layer cmd_spill_track u_cmd_spill_track (
+    .clk(clk),
+    .rst_n(rst_n),
+    .halt(halt),
+    .run_valid(run_valid),
+    .run_rows(run_rows),
+    .run_head_first(run_head_first),
+    .layers(layers),
+    .op(op),
+    .wld_valid(wld_valid),
+    .wld_ready(wld_ready),
+    .wld_done(wld_done),
+    .tmx_valid(tmx_valid),
+    .tmx_ready(tmx_ready),
+    .tmx_done(tmx_done),
+    .nrm_valid(nrm_valid),
+    .nrm_ready(nrm_ready),
+    .nrm_done(nrm_done),
+    .att_valid(att_valid),
+    .att_ready(att_ready),
+    .att_done(att_done),
+    .head_valid(head_valid),
+    .head_ready(head_ready),
+    .head_op_done(head_op_done),
+    .spm_valid(spm_valid),
+    .spm_ready(spm_ready),
+    .spm_done(spm_done),
+    .sink_kv_done(sink_kv_done),
+    .sink_ffn_done(sink_ffn_done),
+    .state(state),
+    .phase(phase),
+    .rows(rows),
+    .last_row(last_row),
+    .block_first(block_first),
+    .block_rows(block_rows),
+    .remaining(remaining),
+    .last_block(last_block),
+    .decode(decode),
+    .spill_en(spill_en),
+    .wld_taken(wld_taken),
+    .tmx_taken(tmx_taken),
+    .pend_wld(pend_wld),
+    .pend_tmx(pend_tmx),
+    .pend_nrm(pend_nrm),
+    .pend_att(pend_att),
+    .pend_head(pend_head),
+    .pend_kv(pend_kv),
+    .pend_ffn(pend_ffn),
+    .pend_fill(pend_fill),
+    .pend_spill(pend_spill),
+    .all_idle(all_idle),
+    .vector_idle(vector_idle),
+    .spill_idle(spill_idle)
+);
