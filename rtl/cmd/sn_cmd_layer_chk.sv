@@ -3,8 +3,10 @@
 module sn_cmd_layer_chk
   import sn_pkg::*;
 #(
-    parameter  int FFN_ROWS = BLOCK_MAX,
-    localparam int PEND_W   = COUNT_W + 1
+    parameter  int FFN_ROWS   = BLOCK_MAX,
+    localparam int PEND_W     = COUNT_W + 1,
+    localparam int SPAN_W     = 8,
+    localparam int LONG_SPILL = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -132,6 +134,109 @@ module sn_cmd_layer_chk
         (head_op_done && pend_head == '0) || (sink_kv_done && pend_kv == '0) ||
         (spm_done && pend_fill == '0 && pend_spill == '0) ||
         (sink_ffn_done && pend_ffn == '0)));
+
+  // Open spill and its rows, tracked from the spm handshake
+  logic spill_take;
+  logic spill_open;
+  logic [POS_W-1:0] spill_row;
+  logic [BCOUNT_W-1:0] spill_count;
+  logic [SPAN_W-1:0] spill_span;
+  logic spill_closing;
+  logic spill_closed;
+  logic long_closed;
+  logic f_store_released;
+  logic f_store_long;
+
+  assign spill_take = spm_valid && spm_ready && (op.kind == OP_SPILL);
+  assign spill_closing = spill_open && spm_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      spill_open   <= 1'b0;
+      spill_span   <= '0;
+      spill_closed <= 1'b0;
+      long_closed  <= 1'b0;
+    end else begin
+      if (spill_take) begin
+        spill_open  <= 1'b1;
+        spill_row   <= op.row;
+        spill_count <= op.count;
+        spill_span  <= '0;
+      end else if (spill_closing) begin
+        spill_open <= 1'b0;
+      end else if (spill_open && spill_span != '1) begin
+        spill_span <= spill_span + 1'b1;
+      end
+      spill_closed <= spill_closing;
+      long_closed  <= spill_closing && (spill_span >= SPAN_W'(LONG_SPILL));
+    end
+  end
+
+  // Operations whose unit writes the F store or the F codes
+  logic f_store_issue;
+  logic kv_issue;
+  logic [COUNT_W:0] op_end;
+  logic [COUNT_W:0] spill_end;
+  logic kv_in_spill;
+
+  assign f_store_issue = (tmx_valid && op.kind == OP_MATMUL &&
+                          (op.matrix == MAT_GATE || op.matrix == MAT_UP)) ||
+      (nrm_valid && op.kind == OP_A8 && op.codes == CREG_FCODES);
+  assign kv_issue = tmx_valid && op.kind == OP_MATMUL && (op.matrix == MAT_K || op.matrix == MAT_V);
+  assign op_end = (COUNT_W + 1)'(op.row) + (COUNT_W + 1)'(op.count);
+  assign spill_end = (COUNT_W + 1)'(spill_row) + (COUNT_W + 1)'(spill_count);
+  assign kv_in_spill = (op.count != '0) && (spill_count != '0) &&
+      ((COUNT_W + 1)'(op.row) < spill_end) && ((COUNT_W + 1)'(spill_row) < op_end);
+
+  // Operations of the norm unit and the two sinks that have not completed
+  logic [PEND_W-1:0] open_nrm;
+  logic [PEND_W-1:0] open_kv;
+  logic [PEND_W-1:0] open_ffn;
+  logic tmx_kv_take;
+
+  assign tmx_kv_take = tmx_valid && tmx_ready && (op.matrix == MAT_K || op.matrix == MAT_V);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt) begin
+      open_nrm <= '0;
+      open_kv  <= '0;
+      open_ffn <= '0;
+    end else begin
+      open_nrm <= open_nrm + PEND_W'(nrm_valid && nrm_ready) - PEND_W'(nrm_done);
+      open_kv <= open_kv + PEND_W'(tmx_kv_take) - PEND_W'(sink_kv_done);
+      open_ffn <= open_ffn + PEND_W'(tmx_valid && tmx_ready && !tmx_kv_take) -
+          PEND_W'(sink_ffn_done);
+    end
+  end
+
+  // Spill rules that sn_spm relies on. The F store and the F codes lie over
+  // the K/V bank, so nothing may write them while a spill reads it.
+  a_f_store_outside_spill :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) !(spill_open && f_store_issue));
+  a_kv_store_outside_spill :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      !(spill_open && kv_issue && kv_in_spill));
+  a_spill_take_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      spill_take |-> (open_nrm == '0 && open_kv == '0 && open_ffn == '0));
+
+  // Nearest F store after a long spill: the FFN norm offered in the first
+  // cycle after the done, then the first F store operation behind it
+  always_ff @(posedge clk) begin
+    if (!rst_n || halt || spill_take) begin
+      f_store_released <= 1'b0;
+      f_store_long <= 1'b0;
+    end else if (nrm_valid && op.kind == OP_NORM && op.wsel && spill_closed) begin
+      f_store_released <= 1'b1;
+      f_store_long <= long_closed;
+    end else if (f_store_issue) begin
+      f_store_released <= 1'b0;
+    end
+  end
+
+  c_f_store_after_long_spill :
+  cover property (@(posedge clk) disable iff (!rst_n || halt)
+      f_store_issue && f_store_released && f_store_long);
 
 endmodule
 
