@@ -485,9 +485,11 @@ Formal
 
 ``make formal`` runs every task of every ``dv/formal/*.sby`` file through
 ``dv/formal/run.py prove``, in parallel with a time limit per task, and any
-outcome other than PASS fails it. ``dv/formal/run.py planted`` then applies
-each deliberate test bug of ``dv/formal/planted.tsv`` to a copy of ``rtl`` and
-``dv`` and passes only if its task ends FAIL with a counterexample. Last, the
+outcome other than PASS fails it. Each task runs with its own status
+database, because the tasks of one file run at once. ``dv/formal/run.py
+planted`` then applies each deliberate test bug of ``dv/formal/planted.tsv``
+to a copy of ``rtl`` and ``dv`` and passes only if its task ends FAIL with a
+counterexample. Last, the
 divider comparison runs in simulation. Every property proved here is also a
 concurrent assertion in a bound checker, so each test that contains the unit
 checks it too.
@@ -585,6 +587,82 @@ can overtake a held F store write or K/V store into its rows. We also ran both
 against a harness that states the F store and K/V rules after the hold stage,
 as this one did before. That harness assumes such a held write away, and both
 bugs passed its bounded run and its proof.
+
+Sequencer spill rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The spill guard above assumes two client rules at the ports of ``sn_spm``.
+The sequencer proof (``dv/formal/cmd_spill.sby`` and
+``dv/formal/cmd_spill_bmc.sby``) shows that ``sn_cmd_layer`` keeps them. From
+the take of an ``OP_SPILL`` until its done, the sequencer never offers:
+
+- an operation whose unit writes the F store or the F codes, which is a gate
+  or up matmul (``sn_ffn`` writes the up results into region F) or an
+  ``OP_A8`` with ``codes`` set to ``CREG_FCODES`` (``sn_nrm`` writes its codes
+  into the region that ``codes`` names),
+- a K or V matmul whose rows ``row`` to ``row + count - 1`` meet a row of the
+  spill. ``sn_tmx`` tags each beat with its window row, and ``sn_rnd`` stores
+  K and V codes at that position of the bank.
+
+The destinations were read from those units and are not part of the proof.
+Both rules are checked on ``valid``, so an operation counts from the first
+cycle it is offered. A third property (``a_spill_take_quiet``) shows that no
+norm and no matmul of either epilogue sink is still open when the spill is
+taken, so no write issued earlier can land inside the spill either.
+
+``sn_cmd_layer`` runs as built, with runs of up to 256 rows and
+FFN_ROWS = 64. The job and every unit are free inputs held to these rules:
+
+- a run has 1 to 256 rows with its head rows inside them, and the layer count
+  (1 to 12) holds still,
+- a unit or sink raises done only for an operation it took in an earlier
+  cycle, after any number of cycles,
+- a fault (``halt``) flushes every unit and closes the spill, so nothing taken
+  before it completes after it,
+- every ``ready``, the window tokens, the head result and ``wr_idle`` are
+  free.
+
+The ``prove`` task passes by k-induction at depth 4. The helper invariants in
+``dv/formal/cmd_spill_track.sv`` tie the harness counts to the pending counts
+of the loop, say where the loop can be while a spill is open (the K/V blocks,
+the attention phase and the first FFN norm) and that the next K/V block
+starts at the spill's end. They copy the state encoding of ``sn_cmd_layer``.
+The ``bmc`` task runs the same harness without the invariants to depth 35
+with ``abc bmc3``. That depth reaches a one-row run through its spill, the
+spill's done and the first F store operation after it, as the ``cover`` task
+shows at step 34 (``c_f_store_after_spill``).
+
+The nearest approach is three cycles from the done to the gate matmul: the
+FFN norm is offered in the next cycle, and the matmul waits for the norm's
+done to clear the vector count. ``c_f_store_nearest`` reaches it at step 34.
+A scratch run of the ``prove`` task with an added assertion that no F store
+operation comes sooner also passed.
+
+The planted bugs ``cmd_spill-1`` (the FFN norm does not wait for the spills)
+and ``cmd_spill-2`` (the loop repeats the K/V phase after its last block)
+make the ``bmc`` task fail at steps 34 and 22, on
+``a_f_store_outside_spill`` and ``a_kv_store_outside_spill``. A next K/V
+block that starts one row early overlaps only in runs of more than 64 rows,
+beyond the bounded depth. Against the ``prove`` task it breaks the helper
+invariant ``a_spill_behind``, which gives UNKNOWN rather than a trace, so it
+is not in the table.
+
+``sn_cmd_layer_chk`` carries the three properties with its own spill and
+completion tracking, so every top-level test checks them. Its cover
+``c_f_store_after_long_spill`` is hit by the first F store operation after a
+spill whose done came at least 65 cycles after its take, when the FFN norm
+was offered in the first cycle after that done. In a run of ``kv_aw_stall_p15`` and
+``kv_aw_stall_p5`` built with ``--coverage-user`` it was hit twice in
+``kv_aw_stall_p15`` and not at all in ``kv_aw_stall_p5``.
+
+We also applied each planted bug to a copy and ran ``kv_aw_stall_p15``.
+With ``cmd_spill-2`` the test stopped on ``a_kv_store_outside_spill``. With
+``cmd_spill-1`` it stopped on the older ``a_ffn_after_spill``, which checks
+the norm itself. With that assertion also removed from the copy,
+``kv_aw_stall_p15``, ``kv_aw_stall_p5`` and ``ref_c16_slide_kv`` passed,
+because each spill closed while the early norm was still running. So no
+simulation has yet made the F store rule fire, even on a planted bug. That
+would take a spill that is still open when the early norm ends.
 
 DMA read and write paths
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -748,6 +826,13 @@ clock cycles from reset.
      - ``spill_formal.sv``, ``spill_track.sv``, ``spill_out_track.sv``
      - k-induction (``prove``), bounded (``bmc``), cover
      - induction at 3, bounded 12, cover 24
+     - PASS on all three tasks
+   * - ``sn_cmd_layer``: no F store or F code writer and no K/V store into
+       the spill's rows offered while a spill is open, nothing open at the
+       spill's take (runs up to 256 rows, units and job free)
+     - ``cmd_spill_formal.sv``, ``cmd_spill_track.sv``
+     - k-induction (``prove``), bounded (``bmc``), cover
+     - induction at 4, bounded 35, cover 35
      - PASS on all three tasks
    * - ``a_route``: every R beat of a burst reaches the client of its AR, in AR order
      - ``dma_rd_formal``
