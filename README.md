@@ -55,8 +55,9 @@ of the contract, and confirmation by the model owners is outstanding.
   once per row with a reciprocal multiply and correction, and the contract's
   24-iteration root.
 - Formal proofs at small sizes of FIFO ordering, the spill guard of the K/V
-  arrays, the ordering and counting rules of both DMA paths, and abort
-  progress (bounded), each also a concurrent assertion in simulation.
+  arrays and the sequencer's spill rules, the ordering and counting rules of
+  both DMA paths, and abort progress (bounded), each also a concurrent
+  assertion in simulation.
 - Faults end the job with a coded completion after the bus drains: bad
   descriptor, bad token, trit code 3, SLVERR, DECERR and abort. The ring never
   halts on its own.
@@ -97,7 +98,7 @@ make lint test elab
 | `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
 | `make elab` | Yosys reads both builds through slang, flattened and with the hierarchy kept as synthesis reads them, and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` |
-| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, and the divider comparison runs in simulation over every 12-bit operand pair |
+| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, and the divider comparison runs in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 | `make accept` | The customer's acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
@@ -126,7 +127,7 @@ make lint test elab
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,788, no exclusions | `make coverage` |
 | RTL branches covered | 90% | 95.9% of 1,848, no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 23 of 23 | `make coverage` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 19 of 19 deliberate test bugs fail their task | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 25 of 25 tasks pass in seven groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress), and 21 of 21 deliberate test bugs fail their task | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
@@ -182,5 +183,5 @@ head, head_sample, rope, rnd, nrm, spm and spm_kv have not been laid out
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
-| Spill proof and `sn_cmd` | The spill proof of `make formal` states its client rules on the ports of `sn_spm`: no F-store write and no K/V store into the spill's rows while a spill is open. `sn_spm_chk` asserts the same rules in every simulation that contains the scratchpad, but no proof shows that `sn_cmd` keeps them. A copy of `sn_cmd` that starts a spill early made the K/V store rule fire in two tests, but no run has made the F-store rule fire |
+| Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. No simulation has made the F store rule fire, even in a copy with the FFN norm's wait and `a_ffn_after_spill` removed, because each spill closed before that norm ended |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
