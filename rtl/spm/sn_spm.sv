@@ -307,7 +307,13 @@ module sn_spm #(
   logic [AMAX_W-1:0] code_wr_amax;
 
   sn_spm_arb #(
-      .VEC_LANES(VEC_LANES)
+      .VEC_LANES(VEC_LANES),
+      .READERS(READERS),
+      .WRITERS(WRITERS),
+      .RD_SPILL(RD_SPILL),
+      .WR_CODE(WR_CODE),
+      .WR_KV(WR_KV),
+      .WR_FILL(WR_FILL)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),

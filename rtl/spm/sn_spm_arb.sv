@@ -7,8 +7,13 @@ module sn_spm_arb
   import sn_pkg::*;
 #(
     parameter  int VEC_LANES = LANES,
-    localparam int READERS   = 7,
-    localparam int WRITERS   = 7,
+    // Port numbers, set by sn_spm
+    parameter  int READERS,
+    parameter  int WRITERS,
+    parameter  int RD_SPILL,
+    parameter  int WR_CODE,
+    parameter  int WR_KV,
+    parameter  int WR_FILL,
     localparam int VEC_BITS  = LANES * ACT_W
 ) (
     input logic clk,
@@ -60,12 +65,6 @@ module sn_spm_arb
   localparam int VEC_BUILT = VEC_LANES * ACT_W;
   localparam logic [VEC_BITS-1:0] VEC_MASK = {VEC_BITS{1'b1}} >> (VEC_BITS - VEC_BUILT);
   localparam int CODE_BITS = LANES * CODE_W;
-
-  // Port numbers as in sn_spm
-  localparam int RD_SPILL = 6;
-  localparam int WR_CODE = 4;
-  localparam int WR_KV = 5;
-  localparam int WR_FILL = 6;
 
   localparam int CLIENT_READERS = RD_SPILL;
   localparam int CLIENT_WRITERS = WR_FILL;
