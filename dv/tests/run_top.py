@@ -6,10 +6,12 @@ import concurrent.futures
 import glob
 import os
 import re
+import resource
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -28,6 +30,26 @@ CONFIGS = {
     "cut": ["-GC_CAP=32", "-GH_CAP=4", "-GF_CAP=336", "-GP_ROPE_CAP=32"],
     "stub": ["+define+TB_STUB"],
 }
+
+
+def run_child(command, cwd, handle, timeout=None):
+    """Exit code (None after a time-out) and the user plus system seconds of the child."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    timed_out = expired.is_set() and process.returncode < 0
+    return (None if timed_out else process.returncode), usage.ru_utime + usage.ru_stime
 
 
 def rtl_files():
@@ -59,11 +81,13 @@ def build(config, log):
                "-j", str(JOBS), "--top-module", "tb_top", "-Mdir", os.path.join(folder, "obj"),
                "-o", os.path.join(folder, "sim"), "-I" + os.path.join(ROOT, "rtl", "pkg"),
                *CONFIGS[config], *EXTRA_VFLAGS, *sources]
+    start = time.time()
     with open(os.path.join(folder, "build.log"), "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
         handle.flush()
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
+        returncode, cpu = run_child(command, ROOT, handle)
+    log(f"built {config} ({time.time() - start:.0f} s, {cpu:.0f} s CPU)")
+    if returncode != 0:
         log(f"BUILD FAILED {config}: see {os.path.relpath(folder, ROOT)}/build.log")
         with open(os.path.join(folder, "build.log")) as handle:
             errors = [line.rstrip() for line in handle if line.startswith("%Error")]
@@ -160,7 +184,7 @@ def run_test(test, timeout):
     case_dir, error = make_case(test, folder)
     os.makedirs(folder, exist_ok=True)
     log_path = os.path.join(folder, "sim.log")
-    outcome = {"test": test, "folder": folder, "log": log_path, "metrics": {}}
+    outcome = {"test": test, "folder": folder, "log": log_path, "metrics": {}, "cpu": 0.0}
     if error:
         outcome.update(passed=False, reason=error, seconds=time.time() - start)
         return outcome
@@ -175,12 +199,8 @@ def run_test(test, timeout):
     with open(log_path, "w") as handle:
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
         handle.flush()
-        try:
-            result = subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            returncode = result.returncode
-        except subprocess.TimeoutExpired:
-            returncode = None
+        returncode, cpu = run_child(command, folder, handle, timeout)
+    outcome["cpu"] = cpu
     with open(log_path, errors="replace") as handle:
         text = handle.read()
     for name, value in re.findall(r"^METRIC (\w+)=(\S+)", text, re.M):
@@ -268,15 +288,19 @@ def main():
             if outcome["passed"]:
                 label = "PASS" if expected else "XPASS"
                 counts["passed" if expected else "xpassed"] += 1
-                log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s) {metrics}")
+                log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s, {outcome['cpu']:.0f} s CPU) "
+                    f"{metrics}")
             else:
                 label = "FAIL" if expected else "XFAIL"
                 counts["failed" if expected else "xfailed"] += 1
-                log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s): {outcome['reason']}")
+                log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s, {outcome['cpu']:.0f} s CPU): "
+                    f"{outcome['reason']}")
                 log(f"       case {where}, log {os.path.relpath(outcome['log'], ROOT)}")
 
     if counts["xfailed"] or counts["xpassed"]:
         print(f"known issues: {counts['xfailed']} xfailed, {counts['xpassed']} xpassed")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU of builds, cases and simulations: {usage.ru_utime + usage.ru_stime:.0f} s")
     print(f"{counts['passed'] + counts['xpassed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0
 
