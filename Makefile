@@ -21,10 +21,26 @@ VFLAGS_SIM := --binary --timing --assert -j $(JOBS) -Wno-lint -Wno-style -Wno-fa
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+1
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
+
+# COVERAGE=1 builds every test of make test with line and user coverage under
+# $(BUILD)/cov and keeps the data there for make coverage-report
+COVERAGE ?=
+COV_VFLAGS := --coverage-line --coverage-user
+ifeq ($(COVERAGE),1)
+UNIT_DIR = $(BUILD)/cov/unit/$(UNIT)
+UNIT_VFLAGS := $(COV_VFLAGS)
+SEED_COV_FILE = +verilator+coverage+file+coverage_seed$$seed.dat
+TOP_ARGS := --build-dir $(BUILD)/cov/top --vflags "$(COV_VFLAGS)"
+else
+UNIT_DIR = $(BUILD)/unit/$(UNIT)
+UNIT_VFLAGS :=
+SEED_COV_FILE :=
+TOP_ARGS :=
+endif
 FORMAT_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test perf accept mutants \
-  elab clean
+  elab clean $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
 
@@ -52,32 +68,41 @@ model-test:
 
 unit:
 	@test -n "$(UNIT)" || { echo "usage: make unit UNIT=name"; exit 2; }
-	@mkdir -p $(BUILD)/unit/$(UNIT)
-	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(BUILD)/unit/$(UNIT); fi
-	@echo "bind tb_$(UNIT) sn_tb_watchdog u_watchdog (.clk(clk));" > $(BUILD)/unit/$(UNIT)/watchdog_bind.sv
-	@$(VERILATOR) $(VFLAGS_SIM) --top-module tb_$(UNIT) -Mdir $(BUILD)/unit/$(UNIT)/obj \
-	  -f dv/unit/$(UNIT)/files.f dv/unit/sn_tb_watchdog.sv $(BUILD)/unit/$(UNIT)/watchdog_bind.sv \
-	  -o sim > $(BUILD)/unit/$(UNIT)/build.log 2>&1 || \
-	  { tail -40 $(BUILD)/unit/$(UNIT)/build.log; exit 1; }
+	@mkdir -p $(UNIT_DIR)
+	@rm -f $(UNIT_DIR)/coverage*.dat
+	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(UNIT_DIR); fi
+	@echo "bind tb_$(UNIT) sn_tb_watchdog u_watchdog (.clk(clk));" > $(UNIT_DIR)/watchdog_bind.sv
+	@$(VERILATOR) $(VFLAGS_SIM) $(UNIT_VFLAGS) --top-module tb_$(UNIT) -Mdir $(UNIT_DIR)/obj \
+	  -f dv/unit/$(UNIT)/files.f dv/unit/sn_tb_watchdog.sv $(UNIT_DIR)/watchdog_bind.sv \
+	  -o sim > $(UNIT_DIR)/build.log 2>&1 || \
+	  { tail -40 $(UNIT_DIR)/build.log; exit 1; }
 	@# The default seed, then the extra seeds of the unit's seeds.txt, up to
-	@# the first failure
-	@cd $(BUILD)/unit/$(UNIT) && failed=0; \
+	@# the first failure. With COVERAGE=1 the extra seeds write their data
+	@# under their own names, so coverage.dat holds the default seed alone.
+	@cd $(UNIT_DIR) && failed=0; \
 	  extra="$$(grep -v '^#' $(CURDIR)/dv/unit/$(UNIT)/plusargs.txt 2>/dev/null)"; \
 	  for seed in default $$(grep -v '^#' $(CURDIR)/dv/unit/$(UNIT)/seeds.txt 2>/dev/null); do \
 	    if [ $$seed = default ]; then log=run.log; args="$(SIM_ARGS)"; \
 	    else log=run_seed$$seed.log; \
-	      args="$(filter-out +verilator+seed+%,$(SIM_ARGS)) +verilator+seed+$$seed +seed=$$seed"; fi; \
+	      args="$(filter-out +verilator+seed+%,$(SIM_ARGS)) +verilator+seed+$$seed +seed=$$seed"; \
+	      args="$$args $(SEED_COV_FILE)"; fi; \
 	    ./obj/sim $$args $$extra +vectors=. > $$log 2>&1; status=$$?; \
 	    if [ $$status -eq 0 ] && grep -q "TEST PASSED" $$log; then echo "seed $$seed: passed"; \
 	    else tail -5 $$log; echo "seed $$seed: failed"; failed=1; break; fi; \
 	  done; \
 	  if [ $$failed -eq 0 ]; then echo "unit $(UNIT): PASS"; else echo "unit $(UNIT): FAIL"; exit 1; fi
 
+# UNIT_JOBS units at a time, each unit's output kept together
+UNIT_JOBS ?= 1
+
 unit-all:
-	@set -e; for u in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit UNIT=$$u; done
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) --output-sync=target $(addprefix unit-,$(UNIT_TESTS))
+
+$(addprefix unit-,$(UNIT_TESTS)): unit-%:
+	@$(MAKE) --no-print-directory unit UNIT=$*
 
 top-test:
-	$(PYTHON) dv/tests/run_top.py
+	$(PYTHON) dv/tests/run_top.py $(TOP_ARGS)
 
 # Performance measurements at the maximum shape, outside CI (long runs)
 perf:
@@ -118,8 +143,11 @@ clean:
 
 # Mutants: each row of dv/mutants/mutants.tsv whose test is listed in
 # dv/mutants/enabled.txt is applied to a copy of the tree and run
+MUTANT_WORKERS ?= 4
+MUTANT_BUILD_JOBS ?= 2
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --workers 4
+	$(PYTHON) dv/mutants/run.py --workers $(MUTANT_WORKERS) --build-jobs $(MUTANT_BUILD_JOBS)
 
 SBY ?= sby
 FORMAL_OUT_W := 20 8
@@ -155,10 +183,14 @@ formal-sim:
 # coverage, merged and checked against dv/coverage/cover_points.txt
 COV_JOBS ?= $(JOBS)
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
 
 coverage:
 	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD)/cov -j $(COV_JOBS) --unit-vflags "$(VFLAGS_SIM)"
+
+# The same merge and checks on the data of make test COVERAGE=1, with no run
+coverage-report:
+	$(PYTHON) dv/coverage/report.py --build-dir $(BUILD)/cov --report-only
 
 # Synthesis and post-synthesis timing, outside CI
 include syn/synth.mk

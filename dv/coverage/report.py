@@ -110,6 +110,26 @@ def run_unit(name, build, vflags, jobs, timeout):
     return True, "passed"
 
 
+def listed_data(build, dats, checks):
+    """The unit data and the data of the listed top-level tests.
+
+    Data left by tests no longer listed must not count, and a partial run
+    (run_top.py -k) must not pass for the whole list.
+    """
+    sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
+    import run_top
+    tests = run_top.read_tests(run_top.TEST_LIST)
+    cases = os.path.join(build, "top", "cases")
+    listed = {os.path.join(cases, test["name"], "coverage.dat") for test in tests}
+    missing = [test["name"] for test in tests if test["expect"] == "pass"
+               and os.path.join(cases, test["name"], "coverage.dat") not in dats]
+    top = [path for path in dats if path in listed]
+    units = [path for path in dats if not path.startswith(cases + os.sep)]
+    checks.add("coverage files of the top-level list", bool(tests) and not missing,
+               f"{len(top)} of {len(tests)} tests" + (f", none from {missing[:5]}" if missing else ""))
+    return top + units
+
+
 def merge(build, dats):
     merged = os.path.join(build, "merged.dat")
     if os.path.exists(merged):
@@ -370,6 +390,8 @@ def main():
                                                                            "coverage.dat"))]
     checks.add("coverage files", bool(glob.glob(top_dats)) and not missing,
                f"{len(dats)} files" + (f", none from units {missing}" if missing else ""))
+    if args.report_only:
+        dats = listed_data(build, dats, checks)
     merged, errors = merge(build, dats) if dats else (None, ["no coverage files"])
     if merged:
         report(build, merged, checks, out)
