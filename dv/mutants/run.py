@@ -16,6 +16,7 @@ ENABLED = HERE / "enabled.txt"
 WAIVERS = HERE / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
 TIME_LIMIT = 900
+BUILD_JOBS = 2
 
 
 def read_list(path):
@@ -92,7 +93,8 @@ def run_one(row):
     kind, name = row["test"].split(":", 1)
     if kind != "unit":
         return row, "no-runner"
-    command = ["make", "--no-print-directory", "unit", f"UNIT={name}", "BUILD=build", "JOBS=2"]
+    command = ["make", "--no-print-directory", "unit", f"UNIT={name}", "BUILD=build",
+               f"JOBS={BUILD_JOBS}"]
     try:
         result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
@@ -110,10 +112,14 @@ def run_one(row):
 
 
 def main():
+    global BUILD_JOBS
     parser = argparse.ArgumentParser()
     parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--build-jobs", type=int, default=BUILD_JOBS,
+                        help="C++ compile jobs of each mutant's unit build")
     parser.add_argument("--id", action="append", default=[])
     args = parser.parse_args()
+    BUILD_JOBS = args.build_jobs
 
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
