@@ -24,6 +24,7 @@ SEED = 1
 EXTRA_VFLAGS = []
 EXTRA_PLUSARGS = []
 SOURCES = None
+GEN_CPU = {}
 
 CONFIGS = {
     "full": ["-GC_CAP=256", "-GH_CAP=16", "-GF_CAP=1376", "-GP_ROPE_CAP=256"],
@@ -116,9 +117,14 @@ def read_tests(path):
 
 def generate(name, arguments, folder):
     command = [sys.executable, GEN_CASE, name, "--out", folder, *arguments]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    if result.returncode != 0:
-        lines = (result.stderr or result.stdout).strip().splitlines()
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "gen.log"), "w+") as handle:
+        returncode, cpu = run_child(command, ROOT, handle)
+        handle.seek(0)
+        text = handle.read()
+    GEN_CPU[name] = cpu
+    if returncode != 0:
+        lines = text.strip().splitlines()
         return "case generation failed: " + (lines[-1] if lines else "no output")
     if not os.path.exists(os.path.join(folder, "results.txt")):
         return "case generation wrote no results.txt"
@@ -200,7 +206,7 @@ def run_test(test, timeout):
         handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
         handle.flush()
         returncode, cpu = run_child(command, folder, handle, timeout)
-    outcome["cpu"] = cpu
+    outcome["cpu"] = cpu + GEN_CPU.get(test["name"], 0.0)
     with open(log_path, errors="replace") as handle:
         text = handle.read()
     for name, value in re.findall(r"^METRIC (\w+)=(\S+)", text, re.M):
