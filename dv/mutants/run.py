@@ -131,6 +131,13 @@ def main():
         print("mutants: no table row belongs to an enabled test")
         return 1
 
+    # One row of each test first, so that no two copies of a unit compile the
+    # whole unit at once, and the later copies find its objects in ccache
+    first = {}
+    for row in selected:
+        first.setdefault(row["test"], row)
+    selected = list(first.values()) + [row for row in selected if row not in first.values()]
+
     WORK.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.workers) as pool:
