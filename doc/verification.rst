@@ -1164,6 +1164,113 @@ in the product.
      - killed
      - By their unit test
 
+Continuous integration
+----------------------
+
+``.ci/run`` runs every test once. ``make lint test elab COVERAGE=1`` builds
+each unit testbench and the three top-level builds with line and user
+coverage under ``build/cov``, and passes or fails exactly as ``make test``
+does. ``make coverage-report`` then merges the data those runs left and
+applies the checks of ``make coverage`` without building or running
+anything. It fails when a unit, or a listed top-level test expected to pass,
+left no data, so a partial or stale run cannot pass. As in ``make coverage``,
+only the default seed of each unit is merged, and the extra seeds write their
+data under their own names. ``make formal`` and ``make mutants`` follow.
+
+The parallel steps are sized from the machine. ``nproc`` gives the top-level
+workers, the formal tasks and the mutant workers, and half of it gives the
+units that build side by side (``UNIT_JOBS``, two compile jobs each). The
+elaboration reads run one per 8 GB of available memory, between one and four.
+The C++ of every Verilator build goes through ccache, with the cache in
+``build/ccache``. The mutants gain most from it, because the copies of one
+unit share all but one or two of its object files, so the runner starts one
+row of each test first and the later rows of that unit compile little.
+
+The table gives the user plus system CPU of each stage, measured stage by
+stage on the shared eight-core machine while other jobs kept its load near 20.
+CPU seconds on a machine that busy run higher than on an idle one, and wall
+times there mean nothing, so only CPU is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - CPU before (s)
+     - CPU now (s)
+     - Note
+   * - Model tests
+     - 18
+     - 18
+     -
+   * - Unit tests, plain builds, every seed
+     - 1,429
+     - not run
+     -
+   * - Unit tests, coverage builds
+     - not measured
+     - 1,281 for 11 units
+     - The spm build was stopped unfinished (its plain run took 351). The old stage ran the default seed only
+   * - Top-level builds, plain (cut, full, stub)
+     - 673
+     - not run
+     - 237, 356 and 80
+   * - Top-level list, plain, cases and simulations
+     - 1,814
+     - not run
+     - 274 passed
+   * - Top-level builds, coverage (cut, full, stub)
+     - 1,174
+     - 1,174
+     - 432, 627 and 115
+   * - Top-level list, coverage, cases and simulations
+     - not measured
+     - 609 for the first 50 tests
+     - The same 50 tests took 463 of simulation in the plain builds, and case generation takes about 0.8 s a test
+   * - Elaboration, lint and the coverage merge
+     - not measured
+     - not measured
+     -
+   * - Formal proofs
+     - 2,006
+     - 2,006
+     - 22 tasks, three at a time. The longest took 542 s
+   * - Formal deliberate test bugs
+     - 321
+     - 321
+     - 19 rows
+   * - Formal divider simulation
+     - 61
+     - 61
+     -
+   * - Mutants
+     - not measured
+     - 967 when stopped, 26 of 30 rows reported
+     - With ccache and two workers. The old flow compiled every row in full, about 2,900 by the plain unit builds above. Row 3 timed out (see below)
+
+The coverage run of the top-level list and the elaboration were not measured
+in full, so no total is given for the whole of CI. From the
+rows above, the coverage run of the top-level list comes to about 3,300 s
+(its builds, case generation at the plain run's figure, and simulation about
+22% above the plain builds' 1,585 s). Against the old flow that drops the
+plain unit and top-level runs (about 3,900 s) and most of the mutant builds.
+A clean run of ``.ci/run`` was not timed on this tree.
+
+Coverage instrumentation left every verdict the same where both builds ran
+(the 12 plain units and 11 of the coverage units, and the first 50 tests of
+the top-level list). It does change the random stimulus, though. In 14 of those
+50 tests (``ref_bp``, ``cut_t32``, ``bad_trit`` and the stub tests among them)
+the coverage build ran a different number of job cycles than the plain build,
+so CI and a plain ``make test`` do not drive exactly the same bus timing. The
+coverage figures of ``make coverage-report`` were not compared with a run of
+``make coverage`` on this tree. Both merge the data of the same build
+commands and seeds, but the check was not run.
+
+The runner's 900 s limit on a mutant row counts the unit's build. With the
+machine under a load near 20, row 3 (``cmd``) did not finish its build in
+that time and was reported as a time-out, which fails ``make mutants``. On an
+idle machine the ``cmd`` build takes about 300 s of CPU, but a machine that
+runs more mutant workers than it has cores can hit the same limit.
+
 Synthesis and layout
 --------------------
 

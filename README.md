@@ -96,7 +96,9 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the full and cut builds, and the Verible format check |
 | `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
 | `make elab` | Yosys reads both builds through slang, flattened and with the hierarchy kept as synthesis reads them, and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` |
+| `make test COVERAGE=1` | The same tests with the same pass and fail rules, every build instrumented for line and user coverage under `build/cov`, and the data kept there |
+| `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` (unit tests at their default seed only) |
+| `make coverage-report` | The merge and checks of `make coverage` on the data that `make test COVERAGE=1` left, with no build or run of its own. It fails when a unit or a listed top-level test expected to pass left no data |
 | `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, and the divider comparison runs in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
@@ -107,8 +109,14 @@ make lint test elab
 | `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset (outside CI) |
 | `make gate-test` | The short reference-shape top-level test of `dv/gate/gate_tests.txt` on the cut build, with one unit's synthesized netlist in place of its RTL, for each unit of `GATE_UNIT` in turn (csr, cmd, dma and wld by default; outside CI) |
 
-`.ci/run` installs what is missing, then runs `make lint test elab`,
-`make coverage`, `make formal` and `make mutants`. Test inputs that the project writes are in
+`.ci/run` installs what is missing (ccache among it), then runs
+`make lint test elab COVERAGE=1`, `make coverage-report`, `make formal` and
+`make mutants`, so every test runs once and its coverage comes from that run.
+It sizes every parallel step from `nproc`, and the elaboration reads from the
+available memory at one per 8 GB. Verilator's C++ goes through ccache with its
+cache in `build/ccache`, which the mutant copies share.
+`doc/verification.rst` (Continuous integration) gives the time of each stage.
+Test inputs that the project writes are in
 `dv/tests/cases/`. Large images are generated at test time under `build/`.
 
 ## Measured results
