@@ -191,4 +191,6 @@ head, head_sample, rope, rnd, nrm, spm and spm_kv have not been laid out
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on the simulation checker `sn_cmd_abort_chk` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | The spill proof of `make formal` states its client rules on the ports of `sn_spm`: no F-store write and no K/V store into the spill's rows while a spill is open. `sn_spm_chk` asserts the same rules in every simulation that contains the scratchpad, but no proof shows that `sn_cmd` keeps them. A copy of `sn_cmd` that starts a spill early made the K/V store rule fire in two tests, but no run has made the F-store rule fire |
+| CI runs the coverage builds only | `make test COVERAGE=1` gave the same verdicts as `make test` wherever both ran, but the coverage builds draw different random bus timing, so 14 of the first 50 top-level tests ran a different number of cycles than in the plain builds. CI therefore does not drive exactly the stimulus of a plain `make test`. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
+| Mutant time limit includes the build | The 900 s limit of a mutant row counts its unit build. On the shared machine under heavy load, row 3 (`cmd`) timed out in its build, which fails `make mutants` |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
