@@ -97,7 +97,9 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the full and cut builds, and the Verible format check |
 | `make test` | The model's own tests, every unit testbench (`make unit UNIT=name` runs one) and the top-level list (`python3 dv/tests/run_top.py -k name` runs some) |
 | `make elab` | Yosys reads both builds through slang, flattened and with the hierarchy kept as synthesis reads them, and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` |
+| `make test COVERAGE=1` | The same tests with the same pass and fail rules, every build instrumented for line and user coverage under `build/cov`, and the data kept there |
+| `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` (unit tests at their default seed only) |
+| `make coverage-report` | The merge and checks of `make coverage` on the data that `make test COVERAGE=1` left, with no build or run of its own. It fails when a unit or a listed top-level test expected to pass left no data |
 | `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, and the divider comparison runs in simulation over every 12-bit operand pair |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
@@ -108,8 +110,14 @@ make lint test elab
 | `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset (outside CI) |
 | `make gate-test` | The short reference-shape top-level test of `dv/gate/gate_tests.txt` on the cut build, with one unit's synthesized netlist in place of its RTL, for each unit of `GATE_UNIT` in turn (csr, cmd, dma and wld by default; outside CI) |
 
-`.ci/run` installs what is missing, then runs `make lint test elab`,
-`make coverage`, `make formal` and `make mutants`. Test inputs that the project writes are in
+`.ci/run` installs what is missing (ccache among it), then runs
+`make lint test elab COVERAGE=1`, `make coverage-report`, `make formal` and
+`make mutants`, so every test runs once and its coverage comes from that run.
+It sizes every parallel step from `nproc`, and the elaboration reads from the
+available memory at one per 8 GB. Verilator's C++ goes through ccache with its
+cache in `build/ccache`, which the mutant copies share.
+`doc/verification.rst` (Continuous integration) gives the time of each stage.
+Test inputs that the project writes are in
 `dv/tests/cases/`. Large images are generated at test time under `build/`.
 
 ## Measured results
@@ -184,4 +192,6 @@ head, head_sample, rope, rnd, nrm, spm and spm_kv have not been laid out
 | Abort proof windows | The abort proof of `make formal` is bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. No abort inside the job loop falls in its window, so the 2,000-cycle figure rests on simulation, the checker `sn_cmd_abort_chk` and the testbench's own measurement at the ports. The `abort_on_attention` tests find attention by a quiet bus after the q reads, which is inferred from a read trace and not seen at the ports |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. No simulation has made the F store rule fire, even in a copy with the FFN norm's wait and `a_ffn_after_spill` removed, because each spill closed before that norm ended |
+| CI runs the coverage builds only | `make test COVERAGE=1` gave the same verdicts as `make test` wherever both ran, but the coverage builds draw different random bus timing, so 14 of the first 50 top-level tests ran a different number of cycles than in the plain builds. CI therefore does not drive exactly the stimulus of a plain `make test`. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
+| Mutant time limit includes the build | The 900 s limit of a mutant row counts its unit build. On the shared machine under heavy load, row 3 (`cmd`) timed out in its build, which fails `make mutants` |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
