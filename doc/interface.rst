@@ -237,9 +237,13 @@ Register access rules
 - Clearing ``ENABLE`` while a job runs lets that job finish. No further
   descriptor is fetched until ``ENABLE`` is set again.
 - ``ABORT`` while a job runs ends it with code ABORTED and clears ``ENABLE``.
-  ``ABORT`` while idle only clears ``ENABLE``. An abort reaches idle, with the
-  status block written and the interrupt raised, within 2,000 cycles when the
-  memory answers within 150 cycles.
+  ``ABORT`` while idle only clears ``ENABLE``. When the ``ABORT`` write has
+  its access cycle in cycle t, ``BUSY`` reads 0 from cycle t + 2,000 at the
+  latest, with the status block written and the completion taken as below.
+  This bound holds for a memory that returns the first beat of each read
+  burst and each write response within 150 cycles of the request, sends the
+  other beats of a burst back to back and holds neither ``awready`` nor
+  ``wready`` low.
 
 Completion
 ~~~~~~~~~~

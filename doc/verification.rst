@@ -1495,8 +1495,8 @@ only the default seed of each unit is merged, and the extra seeds write their
 data under their own names. ``make formal`` and ``make mutants`` follow.
 
 The parallel steps are sized from the machine. ``nproc`` gives the top-level
-workers, the formal tasks and the mutant workers, and half of it gives the
-units that build side by side (``UNIT_JOBS``, two compile jobs each). The
+workers and the formal tasks, and half of it gives the units that build side
+by side (``UNIT_JOBS``) and the mutant workers, each with two compile jobs. The
 elaboration reads run one per 8 GB of available memory, between one and four.
 The C++ of every Verilator build goes through ccache, with the cache in
 ``build/ccache``. The mutants gain most from it, because the copies of one
