@@ -711,6 +711,66 @@ checks completion by age 39 at depth 52, which covers every abort up to step
 12 and passes. These bounds belong to the small slave of the harness. The
 2,000-cycle figure of the specification is checked in simulation below.
 
+The job loop group (``dv/formal/abort_loop.sby``) lets the abort fall inside
+the loop. It uses the same harness with ``LOOP_PHASE`` set, and each task
+assumes that the abort pulse comes only while its phase is open: a matmul held
+by tmx (``matmul``), an attend held by att (``attend``), a spill or a fill held
+by spm (``spill``, ``fill``), or a logits row held by head (``logits``). Every
+task checks all three properties with the limit at age 24. The descriptor is
+the smallest that reaches the phase, a greedy job at L 1, H 1, F 16, V 64,
+C 2 and P 1. N is 1, except for the fill, whose cached decode needs a second
+step, so N is 2 there. KV_EN is set for the spill and the fill only. Reads
+after the descriptor return token 0, because the KV_EN bit would otherwise be
+read back as a bad token.
+
+A free environment does not get this deep. With the units free from reset,
+the cover of an abort in a matmul had reached only step 35 after two minutes,
+and the first matmul is held in step 65. So the job runs in its fastest form
+until its phase first opens. The ring holds this one job from reset (base 0,
+head 0, tail 1), no unit faults, every response is OKAY and the slave answers
+at once. Up to the phase every unit is ready, is done in the cycle after its
+take and keeps its bus client quiet, and both sinks answer at once. From the
+first cycle of the phase on, ready, the sinks and the bus clients are free as
+in the other tasks, except that a unit is done at most 4 cycles after its take
+or its previous done (``DONE_WAIT``).
+Unit writes are kept out of the ring slot. The first run without that rule
+failed the spill and logits tasks on ``a_abort_status_last``, because a free
+unit write to the status address counted as the status block.
+
+Each proof task therefore checks the aborts in the first three cycles of its
+phase, with the unit and bus timing free from the phase on. The cover task of
+each phase must reach an abort in the phase (``c_abort_in_phase``) and the
+completion after it (``c_abort_done``), and sby fails a cover task when a
+cover is left unreached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Phase opens in step
+     - Depth
+     - Aborts checked in steps
+   * - ``matmul``
+     - 65
+     - 92
+     - 65 to 67
+   * - ``attend``
+     - 74
+     - 101
+     - 74 to 76
+   * - ``spill``
+     - 68
+     - 95
+     - 68 to 70
+   * - ``fill``
+     - 123
+     - 150
+     - 123 to 125
+   * - ``logits``
+     - 94
+     - 121
+     - 94 to 96
+
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
 specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``

@@ -10,7 +10,9 @@ module abort_formal
     parameter int RESP_WAIT = 0,
     parameter int READ_WORDS_MAX = 8,
     parameter int WRITE_BEATS_MAX = 2,
-    parameter int ABORT_LIMIT = 19
+    parameter int ABORT_LIMIT = 19,
+    parameter int LOOP_PHASE = 0,
+    parameter int DONE_WAIT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,6 +57,16 @@ module abort_formal
 
   localparam int STATUS_OFFSET = 48;
   localparam int AGE_W = 8;
+  // Job loop phase of the abort, 0 for none
+  localparam int PHASE_NONE = 0;
+  localparam int PHASE_MATMUL = 1;
+  localparam int PHASE_ATTEND = 2;
+  localparam int PHASE_SPILL = 3;
+  localparam int PHASE_FILL = 4;
+  localparam int PHASE_LOGITS = 5;
+  localparam bit IN_LOOP = (LOOP_PHASE != PHASE_NONE);
+  localparam bit LOOP_KV = (LOOP_PHASE == PHASE_SPILL) || (LOOP_PHASE == PHASE_FILL);
+  localparam int LOOP_COUNT = (LOOP_PHASE == PHASE_FILL) ? 2 : 1;
 
   sn_ring_if ring ();
   sn_perf_if perf ();
@@ -114,6 +126,7 @@ module abort_formal
   logic [127:0] read_data;
   logic [5:0] unit_active;
   logic flush;
+  logic desc_done;
 
   // Design under proof
   sn_cmd #(
@@ -225,12 +238,17 @@ module abort_formal
   // Every read returns a small descriptor, beat by beat, with a few free bits
   // in MODE, KV_EN, P and N. Token reads see the same words, so lanes above
   // the vocabulary give bad tokens.
+  //
+  // The job loop tasks fix a greedy job with P 1 and N 1 (N 2 for the fill,
+  // which needs a cached decode step), KV_EN set only for the spill and the
+  // fill. Reads after the descriptor return token 0 there, because a set
+  // KV_EN bit would read as a bad token and end the job before its loop.
   always_comb begin
+    read_data = '0;
     case (read_beat)
       4'd0: begin
-        read_data = '0;
-        read_data[1:0] = r_data_choice[1:0];
-        read_data[8] = r_data_choice[8];
+        read_data[1:0] = IN_LOOP ? 2'(MODE_GREEDY) : r_data_choice[1:0];
+        read_data[8] = IN_LOOP ? LOOP_KV : r_data_choice[8];
         read_data[39:32] = 8'd1;
         read_data[47:40] = 8'd1;
         read_data[63:48] = 16'd16;
@@ -239,25 +257,28 @@ module abort_formal
         read_data[111:96] = 16'd2;
       end
       4'd1: begin
-        read_data = '0;
-        read_data[1:0] = r_data_choice[17:16];
-        read_data[17:16] = r_data_choice[19:18];
+        read_data[1:0] = IN_LOOP ? 2'd1 : r_data_choice[17:16];
+        read_data[17:16] = IN_LOOP ? 2'(LOOP_COUNT) : r_data_choice[19:18];
         read_data[63:32] = 32'h0000_1000;
         read_data[95:64] = 32'h0000_2000;
         read_data[127:96] = 32'h0000_3000;
       end
       default: begin
-        read_data = '0;
-        read_data[31:0] = 32'h0000_4000;
+        read_data[31:0]  = 32'h0000_4000;
         read_data[63:32] = 32'h0000_5000;
       end
     endcase
+    if (IN_LOOP && desc_done) begin
+      read_data = '0;
+    end
   end
 
   // Free units
   assign flush = job_bus.flush;
 
-  abort_unit u_wld (
+  abort_unit #(
+      .DONE_WAIT(DONE_WAIT)
+  ) u_wld (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -271,7 +292,9 @@ module abort_formal
       .active(unit_active[0])
   );
 
-  abort_unit u_tmx (
+  abort_unit #(
+      .DONE_WAIT(DONE_WAIT)
+  ) u_tmx (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -285,7 +308,9 @@ module abort_formal
       .active(unit_active[1])
   );
 
-  abort_unit u_nrm (
+  abort_unit #(
+      .DONE_WAIT(DONE_WAIT)
+  ) u_nrm (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -299,7 +324,9 @@ module abort_formal
       .active(unit_active[2])
   );
 
-  abort_unit u_att (
+  abort_unit #(
+      .DONE_WAIT(DONE_WAIT)
+  ) u_att (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -313,7 +340,9 @@ module abort_formal
       .active(unit_active[3])
   );
 
-  abort_unit u_head (
+  abort_unit #(
+      .DONE_WAIT(DONE_WAIT)
+  ) u_head (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -327,7 +356,9 @@ module abort_formal
       .active(unit_active[4])
   );
 
-  abort_unit u_spm (
+  abort_unit #(
+      .DONE_WAIT(DONE_WAIT)
+  ) u_spm (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -415,7 +446,6 @@ module abort_formal
   // An abort before the last descriptor beat hangs the ring, because the
   // flush drops the fetch that R_FETCH_DATA waits for. We keep such aborts
   // out here and show the hang in the fetch task.
-  logic desc_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ring.busy) begin
@@ -479,5 +509,69 @@ module abort_formal
 
   c_abort_done :
   cover property (@(posedge clk) started && abort_open && ring.complete);
+
+  // Job loop phases. sn_spm takes spills and fills and head takes embeds and
+  // logits rows, so we note the kind of each operation they take.
+  logic spm_fill_held;
+  logic head_logits_held;
+  logic phase_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spm_fill_held <= 1'b0;
+      head_logits_held <= 1'b0;
+    end else begin
+      if (op_spm.valid && op_spm.ready) spm_fill_held <= (op_spm.op.kind == OP_FILL);
+      if (op_head.valid && op_head.ready) head_logits_held <= (op_head.op.kind == OP_HEAD);
+    end
+  end
+
+  always_comb begin
+    case (LOOP_PHASE)
+      PHASE_MATMUL: phase_open = unit_active[1];
+      PHASE_ATTEND: phase_open = unit_active[3];
+      PHASE_SPILL: phase_open = unit_active[5] && !spm_fill_held;
+      PHASE_FILL: phase_open = unit_active[5] && spm_fill_held;
+      PHASE_LOGITS: phase_open = unit_active[4] && head_logits_held;
+      default: phase_open = 1'b0;
+    endcase
+  end
+
+  // The loop tasks run one job from reset with every unit ready, done in the
+  // cycle after its take and quiet on the bus, until the phase first opens.
+  // From then on the units and sinks are free again, with every done at most
+  // DONE_WAIT cycles late. Without this the proof does not reach the loop.
+  logic phase_seen;
+  logic opening;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_seen <= 1'b0;
+    end else if (phase_open) begin
+      phase_seen <= 1'b1;
+    end
+  end
+
+  assign opening = !phase_seen && !phase_open;
+
+  if (IN_LOOP) begin : g_loop
+    assume property (@(posedge clk) !ring_abort || (ring.busy && phase_open));
+    assume property (@(posedge clk) fault_choice == '0);
+    assume property (@(posedge clk) r_resp_choice == '0 && b_resp_choice == '0);
+    assume property (@(posedge clk) ring_enable && ring_base == '0);
+    assume property (@(posedge clk) ring_head == '0 && ring_tail == 16'd1);
+    assume property (@(posedge clk) !opening || (ready_choice == '1 && done_choice == '1));
+    assume property (@(posedge clk) !opening || (sink_kv_choice && sink_ffn_choice));
+    assume property (@(posedge clk) !opening || (rd_valid_choice == '0 && wr_valid_choice == '0));
+
+    // Unit writes stay out of the ring slot, or one of them could pass for
+    // the status block
+    for (genvar client = 0; client < 2; client++) begin : g_write_place
+      assume property (@(posedge clk) wr_addr_choice[client][ADDR_W-1:6] != '0);
+    end
+
+    c_abort_in_phase :
+    cover property (@(posedge clk) started && ring_abort && !abort_open);
+  end
 
 endmodule

@@ -1,5 +1,7 @@
 // Free unit behind an operation interface for the abort proof
-module abort_unit (
+module abort_unit #(
+    parameter int DONE_WAIT = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -16,8 +18,11 @@ module abort_unit (
 );
 
   localparam int PEND_W = 4;
+  localparam int HELD_W = 4;
 
   logic [PEND_W-1:0] pending;
+  logic [HELD_W-1:0] held;
+  logic done_due;
   logic take;
 
   // A unit answers only operations it holds, and a flush empties it
@@ -25,7 +30,10 @@ module abort_unit (
   assign active = (pending != '0);
 
   assign op.ready = ready_choice && (pending != '1);
-  assign op.done = done_choice && active;
+  // With DONE_WAIT set, the oldest operation is done at the latest in the
+  // DONE_WAIT-th cycle after its take or after the previous done
+  assign done_due = (DONE_WAIT != 0) && (held == HELD_W'(DONE_WAIT - 1));
+  assign op.done = (done_choice || done_due) && active;
   assign op.done_data = done_data_choice;
   assign op.fault = fault_choice && active;
   assign op.fault_code = sn_pkg::code_e'(fault_code_choice);
@@ -36,6 +44,14 @@ module abort_unit (
       pending <= '0;
     end else begin
       pending <= pending + PEND_W'(take) - PEND_W'(op.done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || !active || op.done) begin
+      held <= '0;
+    end else if (held != '1) begin
+      held <= held + 1'b1;
     end
   end
 
