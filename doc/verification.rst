@@ -733,15 +733,21 @@ take and keeps its bus client quiet, and both sinks answer at once. From the
 first cycle of the phase on, ready, the sinks and the bus clients are free as
 in the other tasks, except that a unit is done at most 4 cycles after its take
 or its previous done (``DONE_WAIT``).
-Unit writes are kept out of the ring slot. The first run without that rule
-failed the spill and logits tasks on ``a_abort_status_last``, because a free
-unit write to the status address counted as the status block.
+Bit 12 of every unit write address is forced high, which keeps unit writes
+out of the ring slot. The first runs without it failed the spill and logits
+tasks on ``a_abort_status_last``, because a free unit write to the status
+address counted as the status block.
 
 Each proof task therefore checks the aborts in the first three cycles of its
 phase, with the unit and bus timing free from the phase on. The cover task of
 each phase must reach an abort in the phase (``c_abort_in_phase``) and the
 completion after it (``c_abort_done``), and sby fails a cover task when a
-cover is left unreached.
+cover is left unreached. The proofs use ``abc bmc3``. In the first runs, with
+the environment still free, it reached step 48 of the matmul proof in about two
+minutes, where ``smtbmc`` with yices had reached step 35 of the cover. Bitwuzla
+was not tried. The covers use ``smtbmc`` with yices and skip the steps before
+the phase. The times below are CPU times on a machine shared with other jobs,
+where the wall times were three to four times longer.
 
 .. list-table::
    :header-rows: 1
@@ -750,26 +756,45 @@ cover is left unreached.
      - Phase opens in step
      - Depth
      - Aborts checked in steps
+     - Proof, CPU time
+     - Cover reached in steps, CPU time
    * - ``matmul``
      - 65
      - 92
      - 65 to 67
+     - PASS, 550 s
+     - 65 and 81, 215 s
    * - ``attend``
      - 74
      - 101
      - 74 to 76
+     - PASS, 361 s
+     - 74 and 90, 240 s
    * - ``spill``
      - 68
      - 95
      - 68 to 70
+     - PASS, 304 s
+     - 68 and 84, 226 s
    * - ``fill``
      - 123
      - 150
      - 123 to 125
+     - Not finished, see below
+     - 123 and 139, 357 s
    * - ``logits``
      - 94
      - 121
      - 94 to 96
+     - PASS, 153 s
+     - 94 and 110, 263 s
+
+The ``fill`` proof did not finish. It had checked every step up to 144
+without a failure after 20 minutes of CPU time, and was stopped there. Its
+first abort is only fully checked at step 147, so no abort in a fill has been
+proved in time yet, and ``make formal`` will stop the task at its time limit.
+The matmul and attend proofs also take more than five minutes of CPU time each.
+Without the fill proof the group needs about 45 minutes of CPU time.
 
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
@@ -891,6 +916,20 @@ clock cycles from reset.
      - cover
      - 12
      - Reached in step 6
+   * - The three abort properties with the abort in the first three cycles
+       of a matmul, attend, spill, fill or logits row of the job loop
+     - ``abort_formal.sv`` (``abort_loop``: ``matmul``, ``attend``, ``spill``,
+       ``fill``, ``logits``)
+     - bounded
+     - 92, 101, 95, 150, 121
+     - PASS on ``matmul``, ``attend``, ``spill`` and ``logits``, ``fill``
+       not finished
+   * - An abort in the phase (``c_abort_in_phase``) and the completion after
+       it (``c_abort_done``)
+     - ``abort_formal.sv`` (``abort_loop``: ``*_cover``)
+     - cover
+     - 90, 99, 93, 148, 119
+     - Reached in every task, in the steps given above
 
 The planted bugs below are deliberate test bugs. Each is applied to a copy of
 the tree, never to the product.
@@ -982,6 +1021,16 @@ the tree, never to the product.
      - ``drain``
      - ``R_STATUS_WAIT`` completes without waiting for the status response
      - FAIL at step 21
+   * - ``abort-4``
+     - ``abort_loop`` ``matmul``
+     - The collector is disarmed once the job starts, so an abort in the job
+       loop is dropped and the job runs to its end
+     - FAIL, ``a_abort_in_time`` at step 89
+
+A second bug was tried on the ``spill`` task and is not in the table, because
+the task passed with it. With no settle time in ``R_DRAIN`` the status block
+can go out as soon as ``sn_dma`` is idle. The harness units never request in
+the cycle after the flush, so nothing comes late and the proof cannot tell.
 
 Performance
 -----------

@@ -68,6 +68,11 @@ module abort_formal
   localparam bit LOOP_KV = (LOOP_PHASE == PHASE_SPILL) || (LOOP_PHASE == PHASE_FILL);
   localparam int LOOP_COUNT = (LOOP_PHASE == PHASE_FILL) ? 2 : 1;
 
+  // We force bit 12 of every unit write address in the loop tasks, which keeps
+  // unit writes off the status block of the ring slot at 0. An assumption to
+  // the same end slowed these tasks down badly.
+  localparam logic [ADDR_W-1:0] WRITE_FLOOR = IN_LOOP ? ADDR_W'(32'h0000_1000) : '0;
+
   sn_ring_if ring ();
   sn_perf_if perf ();
   sn_job_if job_bus ();
@@ -405,14 +410,14 @@ module abort_formal
   assign rd_spm.req_words = rd_words_choice[2];
 
   assign wr_head.req_valid = wr_valid_choice[0] && unit_active[4];
-  assign wr_head.req_addr = wr_addr_choice[0];
+  assign wr_head.req_addr = wr_addr_choice[0] | WRITE_FLOOR;
   assign wr_head.req_beats = wr_beats_choice[0];
   assign wr_head.data_valid = wr_data_valid_choice[0] && unit_active[4];
   assign wr_head.data = '0;
   assign wr_head.strb = '1;
   assign wr_head.data_last = 1'b0;
   assign wr_spm.req_valid = wr_valid_choice[1] && unit_active[5];
-  assign wr_spm.req_addr = wr_addr_choice[1];
+  assign wr_spm.req_addr = wr_addr_choice[1] | WRITE_FLOOR;
   assign wr_spm.req_beats = wr_beats_choice[1];
   assign wr_spm.data_valid = wr_data_valid_choice[1] && unit_active[5];
   assign wr_spm.data = '0;
@@ -563,12 +568,6 @@ module abort_formal
     assume property (@(posedge clk) !opening || (ready_choice == '1 && done_choice == '1));
     assume property (@(posedge clk) !opening || (sink_kv_choice && sink_ffn_choice));
     assume property (@(posedge clk) !opening || (rd_valid_choice == '0 && wr_valid_choice == '0));
-
-    // Unit writes stay out of the ring slot, or one of them could pass for
-    // the status block
-    for (genvar client = 0; client < 2; client++) begin : g_write_place
-      assume property (@(posedge clk) wr_addr_choice[client][ADDR_W-1:6] != '0);
-    end
 
     c_abort_in_phase :
     cover property (@(posedge clk) started && ring_abort && !abort_open);

@@ -126,7 +126,7 @@ make lint test elab
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,788, no exclusions | `make coverage` |
 | RTL branches covered | 90% | 95.9% of 1,848, no exclusions | `make coverage` |
 | Cover points of the test plan | every one | 23 of 23 | `make coverage` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 19 of 19 deliberate test bugs fail their task | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 22 of 22 tasks pass in six groups (divider, FIFO, spill guard, DMA read path, DMA write path, abort progress), and 19 of 19 deliberate test bugs fail their task. The job loop aborts (`abort_loop`) add 10 tasks and 1 deliberate test bug, run on their own: 9 of 10 pass, the `fill` proof did not finish (stopped after 20 minutes of CPU time at step 144 of 150), and the bug fails its task | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
@@ -180,7 +180,7 @@ head, head_sample, rope, rnd, nrm, spm and spm_kv have not been laid out
 | Netlist checks | `make pnr-xcheck` passed for the 13 units at their layout sizes on the previous tree, and for the split pieces spm, spm_kv, rnd, rnd_vdiv, nrm and nrm_scale on this tree. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr, cmd, dma, nrm, rope, head, rnd and spm pass on netlists of tree 7945591, whose RTL differs from this one only in the reset of the head's best token index, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting, and the tmx synthesis was stopped after 71 minutes, so neither has a result. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
-| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure |
+| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. The `fill` proof does not finish within the time limit of `make formal`, so no abort in a fill is proved yet |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | The spill proof of `make formal` states its client rules on the ports of `sn_spm`: no F-store write and no K/V store into the spill's rows while a spill is open. `sn_spm_chk` asserts the same rules in every simulation that contains the scratchpad, but no proof shows that `sn_cmd` keeps them. A copy of `sn_cmd` that starts a spill early made the K/V store rule fire in two tests, but no run has made the F-store rule fire |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
