@@ -156,7 +156,7 @@ FORMAL_TIME_LIMIT ?= 900
 FORMAL_RUN := SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) \
   --time-limit $(FORMAL_TIME_LIMIT)
 
-.PHONY: formal formal-prove formal-planted formal-sim
+.PHONY: formal formal-prove formal-planted formal-sim formal-long
 
 # Formal: every task of every dv/formal/*.sby must pass, every planted bug in
 # dv/formal/planted.tsv must make its task fail, and the divider comparison
@@ -168,6 +168,13 @@ formal-prove:
 
 formal-planted:
 	$(FORMAL_RUN) planted
+
+# Proofs that do not finish within the time limit of make formal, outside CI
+FORMAL_LONG_LIMIT ?= 14400
+
+formal-long:
+	SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal_long --jobs $(FORMAL_JOBS) \
+	  --time-limit $(FORMAL_LONG_LIMIT) --folder long prove
 
 formal-sim:
 	@set -e; for width in $(FORMAL_OUT_W); do \

@@ -82,7 +82,8 @@ def run_task(cwd, sby_file, task, prefix, limit):
 def prove(args):
     out = Path(args.out).resolve()
     jobs = []
-    for sby_file in sorted((ROOT / FORMAL).glob("*.sby")):
+    folder = FORMAL / args.folder
+    for sby_file in sorted((ROOT / folder).glob("*.sby")):
         for task in sby_tasks(sby_file):
             jobs.append((sby_file.stem, task))
     if not jobs:
@@ -91,7 +92,7 @@ def prove(args):
 
     def one(job):
         name, task = job
-        return job, run_task(ROOT, FORMAL / f"{name}.sby", task, out / name, args.time_limit)
+        return job, run_task(ROOT, folder / f"{name}.sby", task, out / name, args.time_limit)
 
     failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -198,6 +199,8 @@ def main():
     parser.add_argument("--time-limit", type=float, default=600.0,
                         help="seconds per task before it counts as failed")
     parser.add_argument("--keep", action="store_true", help="keep the copies of caught rows")
+    parser.add_argument("--folder", default=".",
+                        help="folder of the .sby files to prove, below dv/formal")
     args = parser.parse_args()
     return prove(args) if args.mode == "prove" else planted(args)
 
