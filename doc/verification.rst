@@ -2012,6 +2012,14 @@ machine. Slack is in ps after detailed route at the 2,220 ps clock.
      - +25.5
      - 0
      - Pass
+   * - spm_kv
+     - 23,764
+     - +51.1
+     - +102.3
+     - +444.9
+     - +31.4
+     - 0
+     - Pass
    * - tmx
      - 36,438 (synthesis)
      - +37.0 after global route
@@ -2028,8 +2036,10 @@ runs were made on earlier commits whose RTL of those units is the same as
 this tree's, and the nrm_scale, rnd_vdiv and tmx runs on this tree's RTL of
 those units. The whole dma run took 2 hours 25 minutes, 105 minutes of it in
 detailed route at a peak of 11 GB. nrm_scale took 28 minutes and rnd_vdiv
-33. wld, att, ffn, head, head_sample, rope, rnd, nrm, spm and spm_kv have not
-been laid out.
+33. The spm_kv run took 2 hours 14 minutes on four cores, 97 minutes of it in
+detailed route, and peaked at 8.9 GB. It ran on this tree's RTL of the K/V
+bank, while simulations and proofs shared the machine. wld, att, ffn, head,
+head_sample, rope, rnd, nrm and spm have not been laid out.
 
 Port paths
 ~~~~~~~~~~
