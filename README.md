@@ -124,7 +124,7 @@ Test inputs that the project writes are in
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (280 tests), with write strobes, K/V records, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked | `make test` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (292 tests), with write strobes, K/V records, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses; the plain builds of `make test` ran only the new tests, the abort tests and a few scratchpad tests on this tree | `make test COVERAGE=1` |
 | Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
@@ -132,10 +132,10 @@ Test inputs that the project writes are in
 | Abort to idle with the status written | 2,000 cycles | 503 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 103 measured aborts of the 104 tests that `run_top.py -k abort` selects, with every abort also checked by `sn_cmd_abort_chk` | `make test` (`abort_*`, `abort_on_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,788, no exclusions | `make coverage` |
-| RTL branches covered | 90% | 95.9% of 1,848, no exclusions | `make coverage` |
-| Cover points of the test plan | every one | 23 of 23 | `make coverage` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | FORMAL_FIGURES | `make formal` |
+| RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
+| RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
+| Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, then `make coverage-report` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 34 of 34 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), and 22 of 22 deliberate test bugs fail their task. The abort proof of a fill in the job loop is not among them: it runs only in `make formal-long` (see Known issues) | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
