@@ -1090,7 +1090,7 @@ where the wall times were three to four times longer.
      - 123
      - 150
      - 123 to 125
-     - Not finished, see below
+     - PASS in ``make formal-long``, 4,027 s
      - 123 and 139, 357 s
    * - ``logits``
      - 94
@@ -1108,7 +1108,11 @@ CI with a limit of four hours, and its cover task stays in ``make formal``.
 The matmul and attend proofs also take more than five minutes of CPU time
 each, and the group in ``make formal`` needs about 45 minutes of CPU time.
 
-FILL_LONG_RESULT
+``make formal-long`` then ran the fill proof to its full depth of 150 on this
+tree. It passed after 67 minutes of CPU time (68 minutes of wall time, 0.5 GB
+at its peak) beside other jobs, so every abort in the first three cycles of a
+fill is completed by age 24. No deliberate test bug was run against this task,
+because one run takes over an hour.
 
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
@@ -1243,8 +1247,8 @@ clock cycles from reset.
        ``fill``, ``logits``)
      - bounded
      - 92, 101, 95, 150, 121
-     - PASS on ``matmul``, ``attend``, ``spill`` and ``logits``, ``fill``
-       not finished
+     - PASS on ``matmul``, ``attend``, ``spill`` and ``logits`` in ``make
+       formal``, and on ``fill`` in ``make formal-long``
    * - An abort in the phase (``c_abort_in_phase``) and the completion after
        it (``c_abort_done``)
      - ``abort_formal.sv`` (``abort_loop``: ``*_cover``)
