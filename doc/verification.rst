@@ -1687,7 +1687,20 @@ rows above, the coverage run of the top-level list comes to about 3,300 s
 (its builds, case generation at the plain run's figure, and simulation about
 22% above the plain builds' 1,585 s). Against the old flow that drops the
 plain unit and top-level runs (about 3,900 s) and most of the mutant builds.
-A clean run of ``.ci/run`` was not timed on this tree.
+A run of ``.ci/run`` with an empty HOME on this machine (8 cores, 24 GB)
+passed on the tree before the job loop abort proofs joined ``make formal``.
+It took 92 minutes of wall time and 220 minutes of user plus system time, so
+it meets neither target. It was not a clean run: a unit layout held four
+cores and 8 GB for its first 30 minutes, so ``.ci/run`` sized the elaboration
+reads at one at a time, and the four reads took 38 minutes in series. A
+``make formal`` of the final tree and the long fill proof ran beside its
+later stages. ``make formal`` of the final tree, with the job loop group,
+took 27 minutes of wall time with six jobs and 94 minutes of CPU time on the
+shared machine, against 40 minutes of CPU before the group. From these
+figures a whole run of the final tree needs about 265 minutes of CPU, which
+two cores cannot finish within CI's limit of 120 minutes. The elaboration
+reads (about 40 minutes of CPU, 7.5 GB each) and the job loop proofs are the
+largest single costs left.
 
 Coverage instrumentation left every verdict the same where both builds ran
 (the 12 plain units and 11 of the coverage units, and the first 50 tests of
