@@ -1691,7 +1691,7 @@ A run of ``.ci/run`` with an empty HOME on this machine (8 cores, 24 GB)
 passed on the tree before the job loop abort proofs joined ``make formal``.
 It took 92 minutes of wall time and 220 minutes of user plus system time, so
 it meets neither target. It was not a clean run: a unit layout held four
-cores and 8 GB for its first 30 minutes, so ``.ci/run`` sized the elaboration
+cores and 8 GB for its first 23 minutes, so ``.ci/run`` sized the elaboration
 reads at one at a time, and the four reads took 38 minutes in series. A
 ``make formal`` of the final tree and the long fill proof ran beside its
 later stages. ``make formal`` of the final tree, with the job loop group,
