@@ -2,6 +2,7 @@ rtl/att/sn_att_chk.sv
 rtl/cmd/sn_cmd_abort_chk.sv
 rtl/cmd/sn_cmd_fault_chk.sv
 rtl/cmd/sn_cmd_job_chk.sv
+rtl/cmd/sn_cmd_spill_track_chk.sv
 rtl/cmd/sn_cmd_layer_chk.sv
 rtl/cmd/sn_cmd_ring_chk.sv
 rtl/common/sn_fifo_chk.sv

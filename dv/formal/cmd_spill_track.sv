@@ -84,17 +84,15 @@ module cmd_spill_track
   logic spm_take;
   logic kv_take;
   logic ffn_take;
-  logic spill_take;
 
-  assign wld_take = wld_valid && wld_ready;
-  assign tmx_take = tmx_valid && tmx_ready;
-  assign nrm_take = nrm_valid && nrm_ready;
-  assign att_take = att_valid && att_ready;
+  assign wld_take  = wld_valid && wld_ready;
+  assign tmx_take  = tmx_valid && tmx_ready;
+  assign nrm_take  = nrm_valid && nrm_ready;
+  assign att_take  = att_valid && att_ready;
   assign head_take = head_valid && head_ready;
-  assign spm_take = spm_valid && spm_ready;
-  assign kv_take = tmx_take && (op.matrix == MAT_K || op.matrix == MAT_V);
-  assign ffn_take = tmx_take && !(op.matrix == MAT_K || op.matrix == MAT_V);
-  assign spill_take = spm_take && (op.kind == OP_SPILL);
+  assign spm_take  = spm_valid && spm_ready;
+  assign kv_take   = tmx_take && (op.matrix == MAT_K || op.matrix == MAT_V);
+  assign ffn_take  = tmx_take && !(op.matrix == MAT_K || op.matrix == MAT_V);
 
   // Operations held by each unit and sink, emptied by a fault's flush
   logic [PEND_W-1:0] held_wld;
@@ -143,9 +141,15 @@ module cmd_spill_track
 
   // Open spill and its rows
   logic checking = 1'b0;
+  logic spill_take;
+  logic spill_closing;
   logic spill_open;
   logic [POS_W-1:0] spill_row;
   logic [BCOUNT_W-1:0] spill_count;
+  logic f_store_issue;
+  logic kv_issue;
+  logic kv_in_spill;
+  logic [COUNT_W:0] spill_end;
   logic after_done;
   logic [GAP_W-1:0] gap;
 
@@ -153,43 +157,41 @@ module cmd_spill_track
     if (!rst_n) checking <= 1'b1;
   end
 
+  sn_cmd_spill_track_chk u_spill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .halt(halt),
+      .op(op),
+      .tmx_valid(tmx_valid),
+      .nrm_valid(nrm_valid),
+      .spm_valid(spm_valid),
+      .spm_ready(spm_ready),
+      .spm_done(spm_done),
+      .spill_take(spill_take),
+      .spill_closing(spill_closing),
+      .spill_open(spill_open),
+      .spill_row(spill_row),
+      .spill_count(spill_count),
+      .spill_end(spill_end),
+      .f_store_issue(f_store_issue),
+      .kv_issue(kv_issue),
+      .kv_in_spill(kv_in_spill)
+  );
+
+  // Cycles since the last spill's done
   always_ff @(posedge clk) begin
     if (!rst_n || halt) begin
-      spill_open <= 1'b0;
       after_done <= 1'b0;
       gap <= '0;
-    end else begin
-      if (spill_take) begin
-        spill_open  <= 1'b1;
-        spill_row   <= op.row;
-        spill_count <= op.count;
-        after_done  <= 1'b0;
-      end else if (spm_done && spill_open) begin
-        spill_open <= 1'b0;
-        after_done <= 1'b1;
-        gap <= GAP_W'(1);
-      end else if (gap != '1) begin
-        gap <= gap + 1'b1;
-      end
+    end else if (spill_take) begin
+      after_done <= 1'b0;
+    end else if (spill_closing) begin
+      after_done <= 1'b1;
+      gap <= GAP_W'(1);
+    end else if (gap != '1) begin
+      gap <= gap + 1'b1;
     end
   end
-
-  // Operations whose unit writes the F store or the F codes, and K/V stores
-  // into the spill's rows
-  logic f_store_issue;
-  logic kv_issue;
-  logic [COUNT_W:0] op_end;
-  logic [COUNT_W:0] spill_end;
-  logic kv_in_spill;
-
-  assign f_store_issue = (tmx_valid && op.kind == OP_MATMUL &&
-                          (op.matrix == MAT_GATE || op.matrix == MAT_UP)) ||
-      (nrm_valid && op.kind == OP_A8 && op.codes == CREG_FCODES);
-  assign kv_issue = tmx_valid && op.kind == OP_MATMUL && (op.matrix == MAT_K || op.matrix == MAT_V);
-  assign op_end = (COUNT_W + 1)'(op.row) + (COUNT_W + 1)'(op.count);
-  assign spill_end = (COUNT_W + 1)'(spill_row) + (COUNT_W + 1)'(spill_count);
-  assign kv_in_spill = (op.count != '0) && (spill_count != '0) &&
-      ((COUNT_W + 1)'(op.row) < spill_end) && ((COUNT_W + 1)'(spill_row) < op_end);
 
   a_f_store_outside_spill :
   assert property (@(posedge clk) !checking || !(spill_open && f_store_issue));

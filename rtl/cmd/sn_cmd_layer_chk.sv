@@ -137,56 +137,57 @@ module sn_cmd_layer_chk
 
   // Open spill and its rows, tracked from the spm handshake
   logic spill_take;
+  logic spill_closing;
   logic spill_open;
   logic [POS_W-1:0] spill_row;
   logic [BCOUNT_W-1:0] spill_count;
+  logic [COUNT_W:0] spill_end;
+  logic f_store_issue;
+  logic kv_issue;
+  logic kv_in_spill;
   logic [SPAN_W-1:0] spill_span;
-  logic spill_closing;
   logic spill_closed;
   logic long_closed;
   logic f_store_released;
   logic f_store_long;
 
-  assign spill_take = spm_valid && spm_ready && (op.kind == OP_SPILL);
-  assign spill_closing = spill_open && spm_done;
+  sn_cmd_spill_track_chk u_spill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .halt(halt),
+      .op(op),
+      .tmx_valid(tmx_valid),
+      .nrm_valid(nrm_valid),
+      .spm_valid(spm_valid),
+      .spm_ready(spm_ready),
+      .spm_done(spm_done),
+      .spill_take(spill_take),
+      .spill_closing(spill_closing),
+      .spill_open(spill_open),
+      .spill_row(spill_row),
+      .spill_count(spill_count),
+      .spill_end(spill_end),
+      .f_store_issue(f_store_issue),
+      .kv_issue(kv_issue),
+      .kv_in_spill(kv_in_spill)
+  );
 
+  // Spill length and its close
   always_ff @(posedge clk) begin
     if (!rst_n || halt) begin
-      spill_open   <= 1'b0;
       spill_span   <= '0;
       spill_closed <= 1'b0;
       long_closed  <= 1'b0;
     end else begin
       if (spill_take) begin
-        spill_open  <= 1'b1;
-        spill_row   <= op.row;
-        spill_count <= op.count;
-        spill_span  <= '0;
-      end else if (spill_closing) begin
-        spill_open <= 1'b0;
-      end else if (spill_open && spill_span != '1) begin
+        spill_span <= '0;
+      end else if (spill_open && !spill_closing && spill_span != '1) begin
         spill_span <= spill_span + 1'b1;
       end
       spill_closed <= spill_closing;
       long_closed  <= spill_closing && (spill_span >= SPAN_W'(LONG_SPILL));
     end
   end
-
-  // Operations whose unit writes the F store or the F codes
-  logic f_store_issue;
-  logic kv_issue;
-  logic [COUNT_W:0] op_end;
-  logic [COUNT_W:0] spill_end;
-  logic kv_in_spill;
-
-  assign f_store_issue = (tmx_valid && op.kind == OP_MATMUL &&
-                          (op.matrix == MAT_GATE || op.matrix == MAT_UP)) ||
-      (nrm_valid && op.kind == OP_A8 && op.codes == CREG_FCODES);
-  assign kv_issue = tmx_valid && op.kind == OP_MATMUL && (op.matrix == MAT_K || op.matrix == MAT_V);
-  assign op_end = (COUNT_W + 1)'(op.row) + (COUNT_W + 1)'(op.count);
-  assign spill_end = (COUNT_W + 1)'(spill_row) + (COUNT_W + 1)'(spill_count);
-  assign kv_in_spill = (op.count != '0) && (spill_count != '0) &&
-      ((COUNT_W + 1)'(op.row) < spill_end) && ((COUNT_W + 1)'(spill_row) < op_end);
 
   // Operations of the norm unit and the two sinks that have not completed
   logic [PEND_W-1:0] open_nrm;

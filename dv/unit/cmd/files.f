@@ -30,6 +30,7 @@ rtl/cmd/sn_cmd_fault.sv
 rtl/cmd/sn_cmd_fault_chk.sv
 rtl/cmd/sn_cmd_shape.sv
 rtl/cmd/sn_cmd_layer.sv
+rtl/cmd/sn_cmd_spill_track_chk.sv
 rtl/cmd/sn_cmd_layer_chk.sv
 rtl/cmd/sn_cmd_job.sv
 rtl/cmd/sn_cmd_job_chk.sv
