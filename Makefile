@@ -156,12 +156,13 @@ FORMAL_TIME_LIMIT ?= 900
 FORMAL_RUN := SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) \
   --time-limit $(FORMAL_TIME_LIMIT)
 
-.PHONY: formal formal-prove formal-planted formal-sim formal-long
+.PHONY: formal formal-prove formal-planted formal-sim formal-start
 
 # Formal: every task of every dv/formal/*.sby must pass, every planted bug in
-# dv/formal/planted.tsv must make its task fail, and the divider comparison
-# also runs in simulation over every 12-bit operand pair
-formal: formal-prove formal-planted formal-sim
+# dv/formal/planted.tsv must make its task fail, the divider comparison also
+# runs in simulation over every 12-bit operand pair, and the start state of the
+# job loop abort proofs must not depend on the first token
+formal: formal-prove formal-planted formal-sim formal-start
 
 formal-prove:
 	$(FORMAL_RUN) prove
@@ -169,12 +170,8 @@ formal-prove:
 formal-planted:
 	$(FORMAL_RUN) planted
 
-# Proofs that do not finish within the time limit of make formal, outside CI
-FORMAL_LONG_LIMIT ?= 14400
-
-formal-long:
-	SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal_long --jobs $(FORMAL_JOBS) \
-	  --time-limit $(FORMAL_LONG_LIMIT) --folder long prove
+formal-start:
+	YOSYS=$(YOSYS) $(PYTHON) dv/formal/abort_start_tokens.py --out $(BUILD)/formal/abort_start_tokens
 
 formal-sim:
 	@set -e; for width in $(FORMAL_OUT_W); do \

@@ -132,6 +132,10 @@ module abort_formal
   logic [5:0] unit_active;
   logic flush;
   logic desc_done;
+  logic spm_fill_held;
+  logic head_logits_held;
+  logic spm_reads;
+  logic spm_writes;
 
   // Design under proof
   sn_cmd #(
@@ -398,14 +402,19 @@ module abort_formal
     end
   end
 
-  // Unit bus clients drive only while their unit holds an operation
+  // Unit bus clients drive only while their unit holds an operation. In the
+  // loop tasks spm reads only for a fill and writes only for a spill, as
+  // sn_spm_spill does.
+  assign spm_reads = unit_active[5] && (!IN_LOOP || spm_fill_held);
+  assign spm_writes = unit_active[5] && (!IN_LOOP || !spm_fill_held);
+
   assign rd_wld.req_valid = rd_valid_choice[0] && unit_active[0];
   assign rd_wld.req_addr = rd_addr_choice[0];
   assign rd_wld.req_words = rd_words_choice[0];
   assign rd_head.req_valid = rd_valid_choice[1] && unit_active[4];
   assign rd_head.req_addr = rd_addr_choice[1];
   assign rd_head.req_words = rd_words_choice[1];
-  assign rd_spm.req_valid = rd_valid_choice[2] && unit_active[5];
+  assign rd_spm.req_valid = rd_valid_choice[2] && spm_reads;
   assign rd_spm.req_addr = rd_addr_choice[2];
   assign rd_spm.req_words = rd_words_choice[2];
 
@@ -416,10 +425,10 @@ module abort_formal
   assign wr_head.data = '0;
   assign wr_head.strb = '1;
   assign wr_head.data_last = 1'b0;
-  assign wr_spm.req_valid = wr_valid_choice[1] && unit_active[5];
+  assign wr_spm.req_valid = wr_valid_choice[1] && spm_writes;
   assign wr_spm.req_addr = wr_addr_choice[1] | WRITE_FLOOR;
   assign wr_spm.req_beats = wr_beats_choice[1];
-  assign wr_spm.data_valid = wr_data_valid_choice[1] && unit_active[5];
+  assign wr_spm.data_valid = wr_data_valid_choice[1] && spm_writes;
   assign wr_spm.data = '0;
   assign wr_spm.strb = '1;
   assign wr_spm.data_last = 1'b0;
@@ -517,8 +526,6 @@ module abort_formal
 
   // Job loop phases. sn_spm takes spills and fills and head takes embeds and
   // logits rows, so we note the kind of each operation they take.
-  logic spm_fill_held;
-  logic head_logits_held;
   logic phase_open;
 
   always_ff @(posedge clk) begin
