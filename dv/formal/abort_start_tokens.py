@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks that the start state of the abort_loop start tasks holds for every first token but EOS."""
+"""Checks that the start state of the fill abort proof holds for every first token but EOS."""
 
 import argparse
 import os
@@ -13,8 +13,9 @@ ROOT = Path(__file__).resolve().parents[2]
 SBY = ROOT / "dv/formal/abort_loop.sby"
 HARNESS = ROOT / "dv/formal/abort_start.sv"
 HELD = "if (prefix) done_data[HEAD][0] = 1'b1;"
-TOKEN_BITS = 13
-EOS = 2
+PACKAGE = (ROOT / "rtl/pkg/sn_pkg.sv").read_text()
+TOKEN_BITS = int(re.search(r"localparam int TOKEN_W = (\d+);", PACKAGE).group(1))
+EOS = int(re.search(r"localparam int EOS_TOKEN = (\d+);", PACKAGE).group(1))
 YOSYS = os.environ.get("YOSYS", "yosys")
 INIT = re.compile(r"attribute \\init \d+'([01x]+)\n(?:  attribute [^\n]*\n)*  wire (?:width \d+ )?(?:\w+ )*(\S+)")
 
