@@ -879,8 +879,11 @@ beyond the bounded depth. Against the ``prove`` task it breaks the helper
 invariant ``a_spill_behind``, which gives UNKNOWN rather than a trace, so it
 is not in the table.
 
-``sn_cmd_layer_chk`` carries the three properties with its own spill and
-completion tracking, so every top-level test checks them. Its cover
+``sn_cmd_layer_chk`` carries the three properties with its own completion
+tracking, so every top-level test checks them. It tracks the open spill and
+its rows with ``sn_cmd_spill_track_chk``, the same module the proof harness
+uses, so both check the rules against one definition of the spill and of
+the F store and K/V writers. Its cover
 ``c_f_store_after_long_spill`` is hit by the first F store operation after a
 spill whose done came at least 65 cycles after its take, when the FFN norm
 was offered in the first cycle after that done. In a run of ``kv_aw_stall_p15`` and
@@ -1042,7 +1045,9 @@ at once. Up to the phase every unit is ready, is done in the cycle after its
 take and keeps its bus client quiet, and both sinks answer at once. From the
 first cycle of the phase on, ready, the sinks and the bus clients are free as
 in the other tasks, except that a unit is done at most 4 cycles after its take
-or its previous done (``DONE_WAIT``).
+or its previous done (``DONE_WAIT``). The spm client only reads while spm
+holds a fill and only writes while it holds a spill, because ``sn_spm_spill``
+issues cache reads for a fill and cache writes for a spill and nothing else.
 Bit 12 of every unit write address is forced high, which keeps unit writes
 out of the ring slot. The first runs without it failed the spill and logits
 tasks on ``a_abort_status_last``, because a free unit write to the status
@@ -1051,68 +1056,111 @@ address counted as the status block.
 Each proof task therefore checks the aborts in the first three cycles of its
 phase, with the unit and bus timing free from the phase on. The cover task of
 each phase must reach an abort in the phase (``c_abort_in_phase``) and the
-completion after it (``c_abort_done``), and sby fails a cover task when a
-cover is left unreached. The proofs use ``abc bmc3``. In the first runs, with
-the environment still free, it reached step 48 of the matmul proof in about two
-minutes, where ``smtbmc`` with yices had reached step 35 of the cover. Bitwuzla
-was not tried. The covers use ``smtbmc`` with yices and skip the steps before
-the phase. The times below are CPU times on a machine shared with other jobs,
-where the wall times were three to four times longer.
+completion after it (``c_abort_done``) from reset, and sby fails a cover task
+when a cover is left unreached. The covers use ``smtbmc`` with yices and skip
+the steps before the phase.
+
+A bounded run from reset spends its time on the last steps, where the whole
+job so far is part of every query. The fill opens in step 123, after a full
+first step of the job, and its proof took 67 minutes of CPU time at depth 150,
+most of it in the last ten steps. We therefore start each proof three steps
+before its phase opens, from the state the job reaches there, and run it for
+30 steps. That covers the same steps as a run from reset to depth 92, 101,
+95, 150 and 121.
+
+``dv/formal/abort_start.sv`` wraps the harness. For its first ``START`` cycles it
+drives the inputs that the loop assumptions fix (reset in step 0, the ring
+registers, no abort, no fault, OKAY responses, every unit ready and done at
+once, both sinks at once, no client requests) and leaves every other input
+open. In the ``.sby`` script Yosys simulates those cycles with the open
+inputs at x, after ``dffunmap`` so that flop enables and resets become
+multiplexers, and ``sim -w`` makes the state it reached the initial state of
+the proof. Without ``dffunmap``, ``sim`` keeps a flop whose enable or reset
+is x at its old value, which would not be conservative. With it the
+simulation is conservative, so a flop that is 0 or 1 there has
+that value after every run of the first ``START`` steps, and a flop left at x
+starts free. The script then checks that the simulation ran ``START`` cycles,
+that the phase has not opened and that no abort is open. The properties can
+only fail while an abort is open, so the steps before ``START`` need no further
+check. The Yosys log of these tasks reports the assumptions on open inputs as
+failed during the simulation, because x does not meet them. That is expected.
+
+Bit 0 of the head's result is the one open input held in those cycles. It is
+set to 1, because with it open the first token could be EOS and the job state
+would turn x. The script frees the five registers that hold that token (the
+token in ``sn_cmd_job`` and ``sn_cmd_layer``, and the token beat in the write
+data store of ``sn_dma_wr``), so the fill proof starts with any token.
+``make formal-start`` (``dv/formal/abort_start_tokens.py``) simulates the
+fill start 13 times, each time holding one token bit to a value that EOS does
+not have, which together covers every token but EOS. It fails when two of
+these start states differ anywhere but in the freed registers. On this tree
+they did not (85 s of CPU time). The ``*_start_cover`` tasks reach the abort
+and the completion from each start in the same steps as the covers from
+reset, so the start states do not contradict the harness assumptions.
+
+The proofs use ``abc bmc3``. In the first runs, with the environment still
+free, it reached step 48 of the matmul proof in about two minutes, where
+``smtbmc`` with yices had reached step 35 of the cover. On the fill proof
+from reset, ``bmc3`` with Glucose (``-g``) or CaDiCaL (``-c``) was several
+times slower than its default solver in the first 50 steps, and we stopped
+those runs. Bitwuzla was not tried. The times below are CPU times of each sby
+run on a machine shared with other jobs. The proof times before the start
+states were 550, 361, 304, 4,027 and 153 s. The covers from reset are
+unchanged and now take most of the group's time. On the logits cover,
+``smtbmc`` with boolector was slower than with yices (step 95 against step
+104 after 11 minutes of wall time under similar load), so the covers keep
+yices. Under the load of these
+runs their wall time was more than twice their CPU time, and the logits cover
+took 798 s, close to the 900 s limit of ``make formal``.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Phase opens in step
-     - Depth
+     - Proof steps
      - Aborts checked in steps
      - Proof, CPU time
-     - Cover reached in steps, CPU time
+     - Start cover, CPU time
+     - Cover from reset, steps reached, CPU time
    * - ``matmul``
      - 65
-     - 92
+     - 62 to 91
      - 65 to 67
-     - PASS, 550 s
-     - 65 and 81, 215 s
+     - PASS, 137 s
+     - 26 s
+     - 65 and 81, 158 s
    * - ``attend``
      - 74
-     - 101
+     - 71 to 100
      - 74 to 76
-     - PASS, 361 s
-     - 74 and 90, 240 s
+     - PASS, 88 s
+     - 26 s
+     - 74 and 90, 194 s
    * - ``spill``
      - 68
-     - 95
+     - 65 to 94
      - 68 to 70
-     - PASS, 304 s
-     - 68 and 84, 226 s
+     - PASS, 64 s
+     - 18 s
+     - 68 and 84, 295 s
    * - ``fill``
      - 123
-     - 150
+     - 120 to 149
      - 123 to 125
-     - PASS in ``make formal-long``, 4,027 s
-     - 123 and 139, 357 s
+     - PASS, 111 s
+     - 24 s
+     - 123 and 139, 349 s
    * - ``logits``
      - 94
-     - 121
+     - 91 to 120
      - 94 to 96
-     - PASS, 153 s
-     - 94 and 110, 263 s
+     - PASS, 56 s
+     - 24 s
+     - 94 and 110, 359 s
 
-The ``fill`` proof did not finish in its first run. It had checked every
-step up to 144 without a failure after 20 minutes of CPU time, and was stopped
-there. Its first abort is only fully checked at step 147. It would pass the
-time limit of ``make formal``, so it sits alone in
-``dv/formal/long/abort_loop_fill.sby``, which ``make formal-long`` runs outside
-CI with a limit of four hours, and its cover task stays in ``make formal``.
-The matmul and attend proofs also take more than five minutes of CPU time
-each, and the group in ``make formal`` needs about 45 minutes of CPU time.
-
-``make formal-long`` then ran the fill proof to its full depth of 150 on this
-tree. It passed after 67 minutes of CPU time (68 minutes of wall time, 0.5 GB
-at its peak) beside other jobs, so every abort in the first three cycles of a
-fill is completed by age 24. No deliberate test bug was run against this task,
-because one run takes over an hour.
+Steps of the start tasks are counted from reset here and in the planted bug
+table, so sby's step 27 of the fill proof is step 147.
 
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
@@ -1155,7 +1203,8 @@ clock cycles from reset.
    * - ``sn_cmd_layer``: no F store or F code writer and no K/V store into
        the spill's rows offered while a spill is open, nothing open at the
        spill's take (runs up to 256 rows, units and job free)
-     - ``cmd_spill_formal.sv``, ``cmd_spill_track.sv``
+     - ``cmd_spill_formal.sv``, ``cmd_spill_track.sv``,
+       ``sn_cmd_spill_track_chk.sv``
      - k-induction (``prove``), bounded (``bmc``), cover
      - induction at 4, bounded 35, cover 35
      - PASS on all three tasks
@@ -1243,17 +1292,17 @@ clock cycles from reset.
      - Reached in step 6
    * - The three abort properties with the abort in the first three cycles
        of a matmul, attend, spill, fill or logits row of the job loop
-     - ``abort_formal.sv`` (``abort_loop``: ``matmul``, ``attend``, ``spill``,
-       ``fill``, ``logits``)
-     - bounded
+     - ``abort_formal.sv``, ``abort_start.sv`` (``abort_loop``: ``matmul``,
+       ``attend``, ``spill``, ``fill``, ``logits``)
+     - bounded, 30 steps from a simulated start
      - 92, 101, 95, 150, 121
-     - PASS on ``matmul``, ``attend``, ``spill`` and ``logits`` in ``make
-       formal``, and on ``fill`` in ``make formal-long``
+     - PASS
    * - An abort in the phase (``c_abort_in_phase``) and the completion after
        it (``c_abort_done``)
-     - ``abort_formal.sv`` (``abort_loop``: ``*_cover``)
+     - ``abort_formal.sv``, ``abort_start.sv`` (``abort_loop``: ``*_cover``,
+       ``*_start_cover``)
      - cover
-     - 90, 99, 93, 148, 119
+     - 90, 99, 93, 148, 119 from reset, and the proof steps from the start
      - Reached in every task, in the steps given above
 
 The planted bugs below are deliberate test bugs. Each is applied to a copy of
@@ -1347,10 +1396,16 @@ the tree, never to the product.
      - ``R_STATUS_WAIT`` completes without waiting for the status response
      - FAIL at step 21
    * - ``abort-4``
-     - ``abort_loop`` ``matmul``
+     - ``abort_loop`` ``fill``
      - The collector is disarmed once the job starts, so an abort in the job
        loop is dropped and the job runs to its end
-     - FAIL, ``a_abort_in_time`` at step 89
+     - FAIL, ``a_abort_in_time`` at step 147
+   * - ``abort-5``
+     - ``abort_loop`` ``fill``
+     - Read bursts drained after a flush never leave the burst queue of
+       ``sn_dma_rd``, so the read path stays busy and the aborted job never
+       completes
+     - FAIL, ``a_abort_in_time`` at step 147
 
 A second bug was tried on the ``spill`` task and is not in the table, because
 the task passed with it. With no settle time in ``R_DRAIN`` the status block

@@ -100,8 +100,7 @@ make lint test elab
 | `make test COVERAGE=1` | The same tests with the same pass and fail rules, every build instrumented for line and user coverage under `build/cov`, and the data kept there |
 | `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` (unit tests at their default seed only) |
 | `make coverage-report` | The merge and checks of `make coverage` on the data that `make test COVERAGE=1` left, with no build or run of its own. It fails when a unit or a listed top-level test expected to pass left no data |
-| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, and the divider comparison runs in simulation over every 12-bit operand pair |
-| `make formal-long` | The proofs of `dv/formal/long/` that take longer than the time limit of `make formal` (the abort proof of a fill in the job loop), with a limit of four hours (outside CI) |
+| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, the divider comparison runs in simulation over every 12-bit operand pair, and the start state of the fill abort proof must not depend on the first token |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 | `make accept` | The customer's acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
@@ -136,7 +135,7 @@ Test inputs that the project writes are in
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, then `make coverage-report` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 34 of 34 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), and 22 of 22 deliberate test bugs fail their task. The abort proof of a fill in the job loop is not among them. It runs only in `make formal-long`, where it passed on this tree (see Known issues) | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 40 tasks in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop) and 23 deliberate test bugs. On this tree the 15 job loop tasks, the 3 sequencer spill tasks, the abort tasks `top` and `drain` and the token check of `make formal-start` pass, and the rows `abort-4`, `abort-5`, `cmd_spill-1` and `cmd_spill-2` fail their task, each run on its own. The other 20 tasks and 19 rows passed on the previous tree and were not run again (see Known issues) | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
@@ -191,7 +190,7 @@ head, head_sample, rope, rnd, nrm and spm have not been laid out
 | Netlist checks | `make pnr-xcheck` passed for the 13 units at their layout sizes on the previous tree, and for the split pieces spm, spm_kv, rnd, rnd_vdiv, nrm and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr, cmd, dma, nrm, rope, head, rnd and spm pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in the move of the scratchpad's hold stage and arbiters into `sn_spm_arb`. That move kept the logic of `sn_spm`, which a Yosys equivalence check of the old and new module showed at the cut, layout and full sizes, but the spm netlist was not run again, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting, and the tmx synthesis was stopped after 71 minutes, so neither has a result. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
-| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. The `fill` proof takes about 67 minutes of CPU, past the time limit of `make formal`, so it runs only in `make formal-long`, outside CI. It passed there on this tree, but no deliberate test bug has been run against it. Its cover task runs in `make formal` |
+| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. No simulation has made the F store rule fire, even in a copy with the FFN norm's wait and `a_ffn_after_spill` removed, because each spill closed before that norm ended |
 | CI time | A run of `.ci/run` on this machine passed in 92 minutes of wall time and 220 minutes of user plus system time on eight cores, shared with a layout and other checks, on the tree before the job loop abort proofs joined `make formal`. The aim of 30 minutes of wall time and 160 minutes of CPU is not met. With those proofs a run needs about 265 minutes of CPU, so a two-core machine would pass CI's limit of 120 minutes (`doc/verification.rst`, Continuous integration) |
