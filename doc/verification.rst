@@ -1068,21 +1068,25 @@ before its phase opens, from the state the job reaches there, and run it for
 30 steps. That covers the same steps as a run from reset to depth 92, 101,
 95, 150 and 121.
 
-``dv/formal/abort_start.sv`` wraps the harness. For its first ``START`` cycles it
-drives the inputs that the loop assumptions fix (reset in step 0, the ring
+``dv/formal/abort_start.sv`` wraps the harness. For its first ``START`` cycles
+it drives the inputs that the loop assumptions fix (reset in step 0, the ring
 registers, no abort, no fault, OKAY responses, every unit ready and done at
 once, both sinks at once, no client requests) and leaves every other input
 open. In the ``.sby`` script Yosys simulates those cycles with the open
 inputs at x, after ``dffunmap`` so that flop enables and resets become
 multiplexers, and ``sim -w`` makes the state it reached the initial state of
 the proof. Without ``dffunmap``, ``sim`` keeps a flop whose enable or reset
-is x at its old value, which would not be conservative. With it the
-simulation is conservative, so a flop that is 0 or 1 there has
-that value after every run of the first ``START`` steps, and a flop left at x
-starts free. The script then checks that the simulation ran ``START`` cycles,
-that the phase has not opened and that no abort is open. The properties can
-only fail while an abort is open, so the steps before ``START`` need no further
-check. The Yosys log of these tasks reports the assumptions on open inputs as
+is x at its old value, which would not be conservative. On small designs
+``sim`` gave x wherever an x input could change the result for ``$add``,
+``$sub``, ``$shl``, ``$mux``, ``$bmux``, ``$demux``, ``$eq``, ``$ne``,
+``$ge`` and ``$reduce_or``. The other cell kinds of these designs (``$pmux``,
+``$bwmux``, the other compares, reductions and logic cells) were not tested on
+their own. We take the simulation as conservative, so a flop that is 0 or 1
+there has that value after every run of the first ``START`` steps, and a flop
+left at x starts free. The script then checks that the simulation ran
+``START`` cycles, that the phase has not opened and that no abort is open.
+The properties can only fail while an abort is open, so the steps before
+``START`` need no further check. The Yosys log of these tasks reports the assumptions on open inputs as
 failed during the simulation, because x does not meet them. That is expected.
 
 Bit 0 of the head's result is the one open input held in those cycles. It is
