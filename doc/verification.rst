@@ -1112,8 +1112,9 @@ run on a machine shared with other jobs. The proof times before the start
 states were 550, 361, 304, 4,027 and 153 s. The covers from reset are
 unchanged and now take most of the group's time. On the logits cover,
 ``smtbmc`` with boolector was slower than with yices (step 95 against step
-104 after 11 minutes of wall time under similar load), so the covers keep
-yices. Under the load of these
+104 after 11 minutes of wall time under similar load), and so were the
+``--syn`` and ``--stbv`` options of ``smtbmc`` on the matmul cover, so the
+covers keep their engine. Under the load of these
 runs their wall time was more than twice their CPU time, and the logits cover
 took 798 s, close to the 900 s limit of ``make formal``.
 
