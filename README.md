@@ -190,7 +190,7 @@ head, head_sample, rope, rnd, nrm and spm have not been laid out
 | Netlist checks | `make pnr-xcheck` passed for the 13 units at their layout sizes on the previous tree, and for the split pieces spm, spm_kv, rnd, rnd_vdiv, nrm and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr, cmd, dma, nrm, rope, head, rnd and spm pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in the move of the scratchpad's hold stage and arbiters into `sn_spm_arb`. That move kept the logic of `sn_spm`, which a Yosys equivalence check of the old and new module showed at the cut, layout and full sizes, but the spm netlist was not run again, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting, and the tmx synthesis was stopped after 71 minutes, so neither has a result. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
-| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does |
+| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. No simulation has made the F store rule fire, even in a copy with the FFN norm's wait and `a_ffn_after_spill` removed, because each spill closed before that norm ended |
 | CI time | A run of `.ci/run` on this machine passed in 92 minutes of wall time and 220 minutes of user plus system time on eight cores, shared with a layout and other checks, on the tree before the job loop abort proofs joined `make formal`. The aim of 30 minutes of wall time and 160 minutes of CPU is not met. With those proofs a run needs about 265 minutes of CPU, so a two-core machine would pass CI's limit of 120 minutes (`doc/verification.rst`, Continuous integration) |
