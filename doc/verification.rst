@@ -1132,36 +1132,36 @@ took 798 s, close to the 900 s limit of ``make formal``.
      - 65
      - 62 to 91
      - 65 to 67
-     - PASS, 137 s
-     - 26 s
+     - PASS, 147 s
+     - 27 s
      - 65 and 81, 158 s
    * - ``attend``
      - 74
      - 71 to 100
      - 74 to 76
-     - PASS, 88 s
-     - 26 s
+     - PASS, 94 s
+     - 29 s
      - 74 and 90, 194 s
    * - ``spill``
      - 68
      - 65 to 94
      - 68 to 70
-     - PASS, 64 s
-     - 18 s
+     - PASS, 62 s
+     - 27 s
      - 68 and 84, 295 s
    * - ``fill``
      - 123
      - 120 to 149
      - 123 to 125
-     - PASS, 111 s
-     - 24 s
+     - PASS, 122 s
+     - 28 s
      - 123 and 139, 349 s
    * - ``logits``
      - 94
      - 91 to 120
      - 94 to 96
      - PASS, 56 s
-     - 24 s
+     - 33 s
      - 94 and 110, 359 s
 
 Steps of the start tasks are counted from reset here and in the planted bug
