@@ -1816,16 +1816,20 @@ module tb_top
 
   // K/V records
 
-  // Each line of kv_expect.hex is a line of a K/V record that the job may
-  // leave untouched or must fill with the model's codes and maxima.
+  // Every line of each K/V buffer is listed in kv_expect.hex. A line marked
+  // "=" must hold the model's bytes under its mask, either a record or the
+  // fill of a line no step writes. A line marked "?" belongs to a step that a
+  // fault or an abort may have stopped, so it may also keep its fill.
   typedef struct {
     logic [31:0]  address;
     logic [127:0] data;
     logic [127:0] mask;
     logic [127:0] start;
+    bit           exact;
   } kv_line_t;
 
   kv_line_t kv_lines[$];
+  bit kv_listed[logic [27:0]];
 
   function automatic void load_kv_lines(string path);
     int fd;
@@ -1838,44 +1842,84 @@ module tb_top
         text, fd
     ) > 0) begin
       split_words(text, words);
-      if (words.size() != 3) continue;
+      if (words.size() == 0 || words[0][0] == "#") continue;
+      if (words.size() != 4 || words[1].len() != 32 || words[2].len() != 32 ||
+          (words[3] != "=" && words[3] != "?")) begin
+        fail($sformatf("kv_expect.hex: cannot parse '%s'", text));
+        continue;
+      end
       line.address = 32'(hex_value(words[0]));
       line.data = swap_bytes(hex_value(words[1]));
       line.mask = swap_bytes(hex_value(words[2]));
       line.start = memory.peek(line.address);
+      line.exact = words[3] == "=";
       kv_lines.push_back(line);
+      kv_listed[line.address[31:4]] = 1'b1;
     end
     $fclose(fd);
     $display("[tb] %0d K/V record lines to check", kv_lines.size());
   endfunction
 
   function automatic void check_kv_lines();
-    int written = 0;
+    int records = 0;
+    int fills = 0;
     int untouched = 0;
+    int unknown = 0;
+    int same_as_start = 0;
     int reports = 0;
-    if (kv_lines.size() == 0) return;
+
+    // a job that has a K/V buffer must have every line of it listed
+    foreach (jobs[j]) begin
+      for (longint offset = 0; offset < jobs[j].kv_bytes; offset += 16) begin
+        logic [31:0] address = jobs[j].kv + 32'(offset);
+        if (kv_listed.exists(address[31:4])) continue;
+        fail($sformatf("K/V line %08h of job %0d is not in kv_expect.hex", address, jobs[j].slot));
+        break;
+      end
+    end
+
     foreach (kv_lines[i]) begin
-      logic [127:0] actual = memory.peek(kv_lines[i].address);
-      if (((actual ^ kv_lines[i].data) & kv_lines[i].mask) == 0) written++;
-      else if (actual == kv_lines[i].start) untouched++;
-      else if (reports++ < 8)
+      kv_line_t line = kv_lines[i];
+      logic [127:0] actual = memory.peek(line.address);
+      bit agrees = ((actual ^ line.data) & line.mask) == 0;
+      bit is_fill = ((line.start ^ line.data) & line.mask) == 0;
+      if (line.mask == 0) unknown++;
+      else if (is_fill && line.mask == '1) fills++;
+      else if (is_fill) same_as_start++;
+      if (agrees) begin
+        if (!is_fill) records++;
+        continue;
+      end
+      if (!line.exact && actual == line.start) begin
+        untouched++;
+        continue;
+      end
+      if (reports++ < 8) begin
+        string fill_too = line.exact ? "" : ", or its fill";
         fail($sformatf(
-             "K/V record line %08h: %032h, the model gives %032h under mask %032h",
-             kv_lines[i].address,
+             "K/V line %08h: %032h, expected %032h under mask %032h%s",
+             line.address,
              swap_bytes(
                  actual
              ),
              swap_bytes(
-                 kv_lines[i].data
+                 line.data
              ),
              swap_bytes(
-                 kv_lines[i].mask
-             )
+                 line.mask
+             ),
+             fill_too
              ));
+      end
     end
-    $display("METRIC kv_lines_written=%0d", written);
+    if (reports > 8) fail($sformatf("%0d K/V lines differ", reports));
+
+    // a record line that equals the fill could hide a dropped write
+    $display("METRIC kv_lines_records=%0d", records);
+    $display("METRIC kv_lines_fill=%0d", fills);
     $display("METRIC kv_lines_untouched=%0d", untouched);
-    if (written == 0) fail("no K/V record line was written");
+    $display("METRIC kv_lines_unknown=%0d", unknown);
+    $display("METRIC kv_lines_record_as_fill=%0d", same_as_start);
   endfunction
 
   // IRQ_STATUS and error log races

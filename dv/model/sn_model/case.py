@@ -7,9 +7,10 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from .image import MATRIX_INDEX, ImageOptions, build_image, layout
-from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TRIT, FULL_BUILD, MODE_NAMES, OK, SAMPLED,
-                   SCORING, SLOT_BYTES, STATUS_OFFSET, Descriptor, JobResult, Status, Step,
-                   boundary_word, descriptor_faults, run_job, scoring_windows, xorshift_words)
+from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TOKEN, BAD_TRIT,
+                   FULL_BUILD, MODE_NAMES, OK, SAMPLED, SCORING, SLOT_BYTES, STATUS_OFFSET,
+                   Descriptor, JobResult, Status, Step, boundary_word, descriptor_faults,
+                   kv_spills, run_job, scoring_windows, xorshift_words)
 from .model import Trace, forward, load_model
 
 LINE = 16
@@ -362,41 +363,69 @@ def _expect_lines(job):
     return lines
 
 
-def _kv_records(job, model, prompt):
-    """Lines of the K/V records an OK generation job leaves, when its window never slid.
-
-    Without a slide every position keeps its place from the first step on, so
-    whichever step wrote a record, it holds the K/V of the last window. The
-    padding after the maxima is masked. Returns (address, data, mask) lines.
-    """
-    d = job.descriptor
-    steps = job.result.steps
-    if not d.kv_en or d.mode == SCORING or job.result.status.code != OK or not steps:
-        return []
-    count = d.P + len(steps) - 1
-    if count > d.C:
-        return []
-    sequence = list(prompt) + [job.result.tokens[d.P + k] for k in range(len(steps) - 1)]
+def _kv_record_bytes(model, window, positions):
+    """Record of each given window position after one invocation, padding excluded."""
     trace = Trace()
-    forward(model, sequence[:count], head_rows=[count - 1], trace=trace)
+    forward(model, window, head_rows=[len(window) - 1], trace=trace)
     values = {(layer, name): rows for layer, name, rows in trace.entries}
-
-    shape = model.shape
-    size = _kv_record(shape)
-    lines = []
-    for layer in range(shape.L):
-        for position in range(count):
-            data = b"".join([
+    records = {}
+    for layer in range(model.shape.L):
+        for position in positions:
+            records[layer, position] = b"".join([
                 values[layer, "k_codes"][position].astype(np.int8).tobytes(),
                 values[layer, "v_codes"][position].astype(np.int8).tobytes(),
                 values[layer, "k_max"][position].astype("<u4").tobytes(),
                 values[layer, "v_max"][position].astype("<u4").tobytes()])
-            mask = b"\xff" * len(data) + bytes(size - len(data))
-            data += bytes(size - len(data))
-            base = d.kv + (layer * d.C + position) * size
-            for offset in range(0, size, LINE):
-                lines.append((base + offset, data[offset:offset + LINE], mask[offset:offset + LINE]))
-    return lines
+    return records
+
+
+def _kv_lines(job, model, prompt, memory, capacity):
+    """Every line of the job's K/V buffer as (address, data, mask, kind), with step comments.
+
+    Kind "=" must hold the data under the mask when the job ends. Kind "?"
+    may instead keep its fill, for records of steps that a fault or an abort
+    may not have reached. A line no step writes must keep its fill, and a
+    record written twice holds its last writer. Padding after the maxima is
+    masked. A record is unknown after a fault found before any step, so
+    those lines get a zero mask.
+    """
+    d = job.descriptor
+    base = job.buffers["kv"]
+    size = job.sizes["kv"]
+    lines = {address: (memory.read(address, LINE), b"\xff" * LINE, "=")
+             for address in range(base, base + align(size, LINE), LINE)}
+    notes = []
+    if descriptor_faults(Descriptor.unpack(d.pack()), capacity) or d.mode == SCORING:
+        return lines, notes
+
+    clean = job.clean if job.clean is not None else job.result
+    done = len(job.result.steps) if job.result.status.code != OK else len(clean.steps)
+    steps = clean.steps
+    if job.result.status.code in (BAD_TOKEN, BAD_TRIT) and not steps:
+        steps = [Step(start=max(0, d.P - d.C), end=d.P)]
+    sequence = list(prompt) + [clean.tokens[d.P + k] for k in range(len(steps))
+                               if d.P + k in clean.tokens]
+    record = _kv_record(model.shape)
+    for k, (step, positions) in enumerate(zip(steps, kv_spills(d, steps))):
+        if not positions:
+            continue
+        kind = "=" if k < done else "?"
+        notes.append(f"step {k} window {step.start}..{step.end - 1} writes positions "
+                     f"{positions[0]}..{positions[-1]} of every layer"
+                     + ("" if kind == "=" else ", or may not"))
+        records = {}
+        if clean.steps:
+            records = _kv_record_bytes(model, sequence[step.start:step.end], positions)
+        for layer in range(model.shape.L):
+            for position in positions:
+                data = records.get((layer, position), b"")
+                mask = b"\xff" * len(data) + bytes(record - len(data))
+                data += bytes(record - len(data))
+                address = d.kv + (layer * d.C + position) * record
+                for offset in range(0, record, LINE):
+                    lines[address + offset] = (data[offset:offset + LINE],
+                                               mask[offset:offset + LINE], kind)
+    return lines, notes
 
 
 def _estimate_cycles(shape, steps):
@@ -909,19 +938,24 @@ def build_case(case, out_dir):
 
     _write_results(out_dir, placed, clean, case.capacity)
 
-    records = []
-    for job in placed:
-        d = job.descriptor
-        if d.kv_en and d.mode != SCORING and not descriptor_faults(d, case.capacity):
-            prompt = np.frombuffer(memory.read(d.tokens, 2 * d.P), dtype="<u2").tolist()
-            records += _kv_records(job, model, prompt)
     path = os.path.join(out_dir, "kv_expect.hex")
-    if records:
-        with open(path, "w") as handle:
-            for address, data, mask in records:
-                handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()}\n")
-    elif os.path.exists(path):
-        os.remove(path)
+    with open(path, "w") as handle:
+        handle.write("# address data mask kind, '=' exact, '?' exact or the fill\n")
+        for job in placed:
+            if not job.sizes["kv"]:
+                continue
+            d = job.descriptor
+            prompt = []
+            if not descriptor_faults(d, case.capacity):
+                prompt = np.frombuffer(memory.read(d.tokens, 2 * d.P), dtype="<u2").tolist()
+            lines, notes = _kv_lines(job, model, prompt, memory, case.capacity)
+            handle.write(f"# job {job.slot}, K/V buffer {job.buffers['kv']:08X}\n")
+            for note in notes:
+                handle.write(f"# {note}\n")
+            for address in sorted(lines):
+                data, mask, kind = lines[address]
+                data = bytes(a & b for a, b in zip(data, mask))
+                handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()} {kind}\n")
 
     cycles = sum(_estimate_cycles(shape, job.work) for job in placed) + 400 * case.skip_slots
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:

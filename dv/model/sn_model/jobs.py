@@ -252,6 +252,27 @@ def _score(d, model, sequence, result, trace_steps):
     result.status = Status(OK, scored=len(result.logits))
 
 
+def kv_spills(d, steps):
+    """Window positions that each generation step writes to the K/V cache of every layer.
+
+    Only a window that has not reached C is spilled, because a full or slid
+    window is never read back. The first step spills its whole prefill and a
+    cached decode spills its last row.
+    """
+    if not d.kv_en or d.mode == SCORING:
+        return [[] for _ in steps]
+    spills = []
+    for k, step in enumerate(steps):
+        n = step.end
+        if n >= d.C:
+            spills.append([])
+        elif k == 0:
+            spills.append(list(range(n - step.start)))
+        else:
+            spills.append([n - 1 - step.start])
+    return spills
+
+
 def run_job(descriptor, image, sequence, words=None, capacity=FULL_BUILD,
             model=None, trace_steps=()):
     """Run one descriptor as the engine would.

@@ -5,6 +5,7 @@ import numpy as np
 from sn_model.case import LINE, RING_BASE, CaseSpec, JobSpec, build_case
 from sn_model.image import REFERENCE, ImageOptions, Shape, layout
 from sn_model.jobs import OK, SAMPLED, SLOT_BYTES, Descriptor, descriptor_faults, run_job
+from sn_model.model import Trace, forward, load_model
 
 HEX_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32}$")
 EXPECT_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32} [0-9A-F]{32}$")
@@ -133,3 +134,56 @@ def test_skipped_slots(tmp_path):
     program = (tmp_path / "apb.txt").read_text().splitlines()
     assert program.index("W 018 00000003") < program.index("W 018 00000004")
     assert "R 01C 00000004 0000FFFF" in program
+
+
+
+def test_kv_lines_cover_the_buffer(tmp_path):
+    shape = Shape(2, 1, 48, 68, 8, 8)
+    jobs = [JobSpec(mode="greedy", prompt_length=3, N=7, kv_en=True),
+            JobSpec(mode="greedy", prompt_length=9, N=2, kv_en=True, prompt_index=1)]
+    placed = build_case(CaseSpec(name="kv", shape=shape, jobs=jobs), tmp_path)
+    assert [job.result.status.code for job in placed] == [OK, OK]
+    memory = LineMemory(tmp_path / "memory.hex")
+    lines = {}
+    for text in open(tmp_path / "kv_expect.hex"):
+        if text.startswith("#"):
+            continue
+        address, data, mask, kind = text.split()
+        assert kind == "="
+        lines[int(address, 16)] = (bytes.fromhex(data), bytes.fromhex(mask))
+    for job in placed:
+        base = job.buffers["kv"]
+        assert sorted(a for a in lines if base <= a < base + job.sizes["kv"]) == \
+            list(range(base, base + job.sizes["kv"], LINE))
+
+    # The first job spills positions 0 to 6 over its steps, and one pass over
+    # the first seven tokens gives every record. Position 7 is never spilled.
+    meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
+    image = memory.read(int(meta["image_base"], 16), int(meta["image_bytes"]))
+    first = placed[0]
+    sequence = [int(t) for t in np.frombuffer(memory.read(first.buffers["tokens"], 6), "<u2")]
+    sequence += [first.result.tokens[3 + k] for k in range(4)]
+    trace = Trace()
+    forward(load_model(image, shape), sequence, head_rows=[6], trace=trace)
+    values = {(layer, name): rows for layer, name, rows in trace.entries}
+    record = 80
+    for layer in range(2):
+        for position in range(8):
+            address = first.buffers["kv"] + (layer * 8 + position) * record
+            expected = memory.read(address, record)
+            mask = b"\xff" * record
+            if position < 7:
+                expected = b"".join([
+                    values[layer, "k_codes"][position].astype(np.int8).tobytes(),
+                    values[layer, "v_codes"][position].astype(np.int8).tobytes(),
+                    values[layer, "k_max"][position].astype("<u4").tobytes(),
+                    values[layer, "v_max"][position].astype("<u4").tobytes()]) + bytes(8)
+                mask = b"\xff" * 72 + bytes(8)
+            for offset in range(0, record, LINE):
+                assert lines[address + offset] == (expected[offset:offset + LINE],
+                                                   mask[offset:offset + LINE])
+
+    # the second job starts with a full window, so it spills nothing
+    second = placed[1]
+    for address in range(second.buffers["kv"], second.buffers["kv"] + second.sizes["kv"], LINE):
+        assert lines[address] == (memory.read(address, LINE), b"\xff" * LINE)

@@ -8,8 +8,8 @@ from sn_model import contract as c
 from sn_model.image import (MATRIX_INDEX, REFERENCE, ImageOptions, Shape, build_image, pack_image,
                             random_fields)
 from sn_model.jobs import (BAD_DESCRIPTOR, BAD_TOKEN, BAD_TRIT, CUT_BUILD, GREEDY, OK, SAMPLED,
-                           SCORING, Descriptor, Status, boundary_word, descriptor_faults, run_job,
-                           scoring_windows, xorshift_words)
+                           SCORING, Descriptor, Status, Step, boundary_word, descriptor_faults,
+                           kv_spills, run_job, scoring_windows, xorshift_words)
 from sn_model.model import forward, load_model
 
 SMALL = Shape(L=2, H=2, F=32, V=64, C=8, P_ROPE=8)
@@ -206,3 +206,20 @@ def test_eos_ends_generation():
     assert result.logits[0][2] > 0
     assert result.tokens == {3: 2}
     assert result.status == Status(OK, generated=1)
+
+
+@pytest.mark.parametrize("C", [2, 3, 8, 16])
+def test_kv_spills_cover_the_unslid_prefix_once(C):
+    for P in range(1, 2 * C + 2):
+        for N in range(1, 2 * C + 2):
+            d = descriptor(SMALL, P=P, N=N, C=C, kv_en=1)
+            steps = [Step(start=max(0, P + k - C), end=P + k) for k in range(N)]
+            spills = kv_spills(d, steps)
+            written = [p for positions in spills for p in positions]
+            last = P + N - 1
+            assert sorted(written) == (list(range(min(last, C - 1))) if P < C else [])
+            assert len(set(written)) == len(written)
+            for step, positions in zip(steps, spills):
+                assert step.start == 0 or not positions
+            assert kv_spills(replace(d, kv_en=0), steps) == [[]] * N
+            assert kv_spills(replace(d, mode=SCORING), steps) == [[]] * N
