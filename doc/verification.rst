@@ -125,8 +125,9 @@ deltas past 1024, and makes every argmax a tie.
    * - ``clean.hex``
      - Token and logit buffers as the fault-free run leaves them
    * - ``kv_expect.hex``
-     - K/V records of generation jobs with ``KV_EN`` whose window never slid,
-       with the padding of each record masked
+     - Every line of every K/V buffer as the job must leave it, a record
+       with its padding masked or the buffer's fill, with the spills of
+       each step as comments
 
 Three options set chosen values over the random image. ``--embed-row
 TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
@@ -368,13 +369,86 @@ therefore off in hand-written cases without one. The memory model answers
 with ``rid`` and ``bid`` zero, or with a random ID on every beat and response
 under ``+random_ids``, because the engine must not check them.
 
-The K/V records are checked where the model can place them. In a generation
-job with ``KV_EN`` whose window never slid, every position keeps its place,
-so any record the engine writes must hold the K codes, V codes and maxima of
-the last window at its address in the layout of the interface specification.
-Each line of ``kv_expect.hex`` must either match the model or still hold the
-fill of the buffer, and at least one line of the case must match, because the
-engine spills the records of every cached layer.
+The K/V records are checked line by line at the end of the test. The job loop
+of ``architecture.rst`` spills a window only while it is shorter than C. The
+first step spills its whole prefill and each cached decode spills its last
+row, and a window that is full or has slid is never spilled, because no later
+step reads it back. A job whose last step has n tokens therefore leaves the
+records of positions 0 to min(n, C - 1) - 1 in every layer, and none when
+P >= C. Each of them is written once, by a step whose window starts at token
+0. ``kv_spills`` in ``jobs.py`` gives the positions of each step, and
+``gen_case.py`` takes every record from a run of that step's own window.
+``kv_expect.hex`` lists every line of every K/V buffer. A record line must
+hold the model's K codes, V codes and maxima, with only the padding after the
+maxima masked, and every other line must still hold the buffer's fill. This
+holds whether or not the window slid later, so a spill dropped in the last
+step of a job fails the test, and so does a write at a position that the job
+loop never spills. For example, ``kv_aw_stall_p15`` (P = 15, C = 16, three
+steps) must leave positions 0 to 14 of its five layers as records and
+position 15 at the fill.
+
+A job stopped by a bus error must leave exact records for the steps it
+completed. The records of the step it stopped in and of later steps may also
+keep the fill, because the model cannot tell how far that step got. The
+model does not know which steps of an aborted job completed, so every record
+of that job may keep the fill. A job rejected with BAD_TOKEN or BAD_TRIT may have spilled
+the layers before the fault, whose records the model cannot give, so their
+lines are listed with an empty mask. No test has such a job with ``KV_EN``.
+The log counts the lines found as records (``kv_lines_records``), as the fill
+where the fill is required (``kv_lines_fill``), left at the fill where that
+is allowed (``kv_lines_untouched``) and listed with an empty mask
+(``kv_lines_unknown``). It also counts the record lines that equal the fill
+under their mask (``kv_lines_record_as_fill``), where a dropped write could
+not be seen.
+
+We planted two faults in a copy of the testbench, applied to memory at the
+end of the run just before the comparison. One puts the fill back into the
+lines of the last K/V write burst, as a spill dropped in the last step would
+leave them. The other copies a record line into the last line of the buffer,
+a position that the job loop never spills. The same plants were run on a
+copy of an earlier testbench, which compared records only in jobs whose
+window never slid and accepted a record line left at the fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - This testbench
+     - Earlier testbench
+   * - None
+     - ``kv_spill_ffn_decode_h16``
+     - Passes
+     - Passes
+   * - Last K/V write burst (8 lines) left at the fill
+     - ``kv_spill_ffn_decode_h16``
+     - Fails
+     - Passes, with 8 lines counted as untouched
+   * - Record line written into position 7
+     - ``kv_spill_ffn_decode_h16``
+     - Fails
+     - Passes
+   * - Last K/V write burst (2 lines) left at the fill
+     - ``kv_aw_stall_p15``
+     - Fails
+     - Passes, no line compared
+   * - Record line written into position 15 of layer 4
+     - ``kv_aw_stall_p15``
+     - Fails
+     - Passes, no line compared
+
+We also ran ``syn_h1_kv`` on copies of its ``kv_expect.hex``. One flipped bit
+in a record line, a record line given as the fill, a fill line given as a
+record, one line left out and the whole file left out each failed the test.
+With every line marked ``?`` the test passed, as it should, because the
+engine wrote every record, and adding the flipped bit made it fail again.
+
+Every test of the top-level list that uses ``--kv``, slides or decodes
+passed, 53 in all (``run_top.py -k kv`` and the others by name). They
+compared 40,462 record lines and 24,204 lines that must keep the fill, and
+2,442 lines of aborted or failed jobs kept the fill where that is allowed. No
+record line equalled the fill under its mask and no line was listed with an
+empty mask.
 
 Reads of the K/V buffers are checked against the writes. A read burst that
 overlaps a K/V write burst whose response has not yet been taken fails the
@@ -535,8 +609,7 @@ reads free, so the job reaches the FFN phase quickly and then waits for the
 spill. Each test is meant to make the first F store write follow the spill's
 done as closely as the sequencer allows. An F store write that came early
 would overwrite records not yet read out, which the testbench sees as wrong
-K/V records in memory and, where a later cached step reads them, wrong logits. No window slides in these tests, so every
-record line of ``kv_expect.hex`` is compared.
+K/V records in memory and, where a later cached step reads them, wrong logits.
 
 A cached decode spills one record of ``2 D + 8 H`` bytes, and the fill at
 the start of the layer has already waited for every earlier spill write to be
@@ -604,10 +677,10 @@ machine.
      - 172,604
      - 21,342
 
-Every test passed, with every K/V record line written as the model gives it.
+Every test passed, with every K/V line as the model gives it.
 The two ``kv_aw_stall`` tests hold AR as well, through ``+bp_pct=95``. In
-``kv_aw_stall_p15`` the window slides in the last step, so its records are
-not compared and only the logits of its cached step depend on them. The K/V
+``kv_aw_stall_p15`` the window slides in the last step, and its records are
+compared like those of the other tests. The K/V
 read check was shown to fail on a copy of the testbench that counted every
 K/V write burst as unanswered for ever. There ``kv_aw_stall_p5`` and
 ``kv_spill_ffn_decode_h16`` both failed on their first fill read of a spilled

@@ -166,7 +166,7 @@ def test_kv_lines_cover_the_buffer(tmp_path):
     trace = Trace()
     forward(load_model(image, shape), sequence, head_rows=[6], trace=trace)
     values = {(layer, name): rows for layer, name, rows in trace.entries}
-    record = 80
+    record = 80  # 72 bytes padded to a line
     for layer in range(2):
         for position in range(8):
             address = first.buffers["kv"] + (layer * 8 + position) * record

@@ -198,5 +198,5 @@ head, head_sample, rope, rnd, nrm and spm have not been laid out
 | CI runs the coverage builds only | `make test COVERAGE=1` gave the same verdicts as `make test` wherever both ran, but the coverage builds draw different random bus timing, so 14 of the first 50 top-level tests ran a different number of cycles than in the plain builds. CI therefore does not drive exactly the stimulus of a plain `make test`. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant time limit includes the build | The 900 s limit of a mutant row counts its unit build. On the shared machine under heavy load, row 3 (`cmd`) timed out in its build, which fails `make mutants` |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
-| K/V record checks | The testbench compares the K/V records in memory with the model's only for jobs whose last step keeps its window, so `kv_aw_stall_p15`, whose last step slides, checks its spills only through the logits of the steps that read them back. A line the job may reuse is accepted at its old value, so a spill dropped in the last step of a job would not be seen. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
+| K/V record checks | The K/V lines that a job must leave follow the spill rules of the job loop in `doc/architecture.rst`. The interface specification says only that a cached step may reuse records, so an engine that met it with other spills would fail these checks. Memory is compared once, at the end of the test, so a line written twice shows only its last value. Every record of an aborted job may keep its fill, since the model cannot tell which steps completed. After a bus error only the records of the step that stopped and of later steps may, and after BAD_TOKEN or BAD_TRIT with `KV_EN` the records of layers spilled before the fault are not checked, though no test has such a job. The padding after the maxima is never checked, because the specification gives it no value. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
 | Spill and F store at the ports | The `kv_spill_ffn_*` tests hold the write channel off so that the FFN phase waits on a spill, but the ports cannot show how close the first F store write comes to the spill's done. They catch a missing or much shortened wait, not one a few cycles short, which rests on the sequencer proof and on `a_f_store_outside_spill`. A decode spill below D = 512 fits in the write bursts that `sn_dma` collects and cannot be held open from the bus, so the cut build never holds a decode spill open |
