@@ -156,12 +156,20 @@ FORMAL_TIME_LIMIT ?= 900
 FORMAL_RUN := SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) \
   --time-limit $(FORMAL_TIME_LIMIT)
 
-.PHONY: formal formal-prove formal-planted formal-sim formal-long
+FORMAL_SIM_JOBS ?= 2
+
+.PHONY: formal formal-all formal-prove formal-planted formal-sim formal-long
 
 # Formal: every task of every dv/formal/*.sby must pass, every planted bug in
 # dv/formal/planted.tsv must make its task fail, and the divider comparison
-# also runs in simulation over every 12-bit operand pair
-formal: formal-prove formal-planted formal-sim
+# also runs in simulation over every 12-bit operand pair. The tasks and the
+# planted bugs share one pool, and the simulation builds beside it with
+# FORMAL_SIM_JOBS compile jobs.
+formal:
+	@$(MAKE) --no-print-directory -j2 formal-all formal-sim JOBS=$(FORMAL_SIM_JOBS)
+
+formal-all:
+	$(FORMAL_RUN) all
 
 formal-prove:
 	$(FORMAL_RUN) prove
