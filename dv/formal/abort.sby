@@ -1,9 +1,9 @@
 [tasks]
-top
-drain
-fetch
-dma
-dma_cover
+top bmc
+drain bmc
+fetch bmc
+dma bmc
+dma_cover cover
 
 [options]
 top: mode bmc
@@ -18,7 +18,8 @@ dma_cover: mode cover
 dma_cover: depth 12
 
 [engines]
-smtbmc --nopresat yices
+bmc: abc bmc3
+cover: smtbmc --nopresat yices
 
 [script]
 top: read_slang --top abort_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G ABORT_LIMIT=20 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv

@@ -15,7 +15,7 @@ cover: depth 24
 # yices stops with a solver error when it writes an induction trace of this
 # gate-level model, which turns a failed proof into an error, so proofs use bitwuzla
 prove: smtbmc bitwuzla
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

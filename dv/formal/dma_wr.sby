@@ -11,7 +11,8 @@ cover: depth 16
 [engines]
 # yices stops with a solver error when it writes an induction trace of this
 # gate-level model, which turns a failed proof into an error, so proofs use bitwuzla
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --no-implicit-memories --top dma_wr_formal -G CLIENTS=2 sn_pkg.sv sn_fifo.sv sn_ram_tp.sv sn_dma_arb.sv sn_dma_wr.sv dma_wr_formal.sv
