@@ -141,10 +141,11 @@ class Reaper:
             except (OSError, IndexError, ValueError):
                 pass
             pid, status, usage = os.wait4(info.si_pid, 0)
+            cpu = usage.ru_utime + usage.ru_stime
             with self.condition:
                 self.exited[pid] = status
                 if session is not None:
-                    self.cpu[session] = self.cpu.get(session, 0.0) + usage.ru_utime + usage.ru_stime
+                    self.cpu[session] = self.cpu.get(session, 0.0) + cpu
                 self.condition.notify_all()
 
     def wait(self, pid, deadline):
