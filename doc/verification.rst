@@ -715,16 +715,28 @@ as missed, not excluded.
 Formal
 ------
 
-``make formal`` runs every task of every ``dv/formal/*.sby`` file through
-``dv/formal/run.py prove``, in parallel with a time limit per task, and any
-outcome other than PASS fails it. Each task runs with its own status
-database, because the tasks of one file run at once. ``dv/formal/run.py
-planted`` then applies each deliberate test bug of ``dv/formal/planted.tsv``
-to a copy of ``rtl`` and ``dv`` and passes only if its task ends FAIL with a
-counterexample. Last, the
-divider comparison runs in simulation. Every property proved here is also a
-concurrent assertion in a bound checker, so each test that contains the unit
-checks it too.
+``make formal`` runs every task of every ``dv/formal/*.sby`` file and every
+deliberate test bug of ``dv/formal/planted.tsv`` through ``dv/formal/run.py
+all``, in one pool of ``FORMAL_JOBS`` jobs with a time limit per job, and the
+divider comparison runs in simulation beside the pool. A task passes only on
+PASS. A test bug is applied to a copy of ``rtl`` and ``dv`` and passes only if
+its task ends FAIL with a counterexample. ``make formal-prove`` and ``make
+formal-planted`` run either half on its own. Each task runs with its own
+status database, because the tasks of one file run at once. Every property
+proved here is also a concurrent assertion in a bound checker, so each test
+that contains the unit checks it too.
+
+The pool starts the longest jobs first. It takes their CPU times from the last
+run in the same output folder (``build/formal/cpu_times.tsv``), or in a fresh
+folder from the rough figures at the top of ``run.py``. In file order the
+divider tasks started last and set the wall time. sby starts each engine in
+its own process group and leaves an engine it stops unreaped, so the runner
+makes itself the subreaper of its jobs. It charges every process it reaps to
+the task it ran for, and kills whatever is left of a task once sby exits or
+the time limit passes. Before that, a task that ran out of time left its
+solvers running, and the CPU figures missed every engine that sby stopped.
+``--only`` runs a subset, for example ``python3 dv/formal/run.py all --only
+'abort *' 'planted abort-*'``.
 
 Vector divider
 ~~~~~~~~~~~~~~
@@ -941,9 +953,9 @@ reaches a picked burst that ends after several beats, a read request split
 over several bursts, 16 read bursts in flight, a token write whose B comes
 after a flush and an AW presented while beats of the next burst are already
 buffered. ``dma_rd.sby`` adds a bounded run of depth 22, deep enough to hold
-17 bursts, for the planted bug that the proof of depth 10 cannot reach. With
-its tasks in parallel on a shared machine, the read file took 75 s and the
-write file 56 s, and every task ended PASS.
+17 bursts, for the planted bug that the proof of depth 10 cannot reach. That
+run uses ``abc bmc3`` and catches the other planted bugs of the read path in
+less time than the proof, so all five rows run against it.
 
 The read path reports a response error once per burst, on its first error
 beat. A burst of two beats that both return SLVERR raises ``err`` once.
@@ -1294,15 +1306,15 @@ the tree, never to the product.
        held K/V store into its rows
      - FAIL, ``a_kv_store_before_reads`` at step 6
    * - ``dma_rd-1``
-     - ``dma_rd`` prove
+     - ``dma_rd`` bmc
      - Beats follow the arbiter grant instead of the burst record
      - FAIL, ``a_route``
    * - ``dma_rd-2``
-     - ``dma_rd`` prove
+     - ``dma_rd`` bmc
      - The request end is flagged on every beat of its last burst
      - FAIL, ``a_last_on_rlast``
    * - ``dma_rd-3``
-     - ``dma_rd`` prove
+     - ``dma_rd`` bmc
      - A request that fills its last burst exactly issues one more burst
      - FAIL, ``a_slot``
    * - ``dma_rd-4``
@@ -1310,7 +1322,7 @@ the tree, never to the product.
      - The burst queue is one entry deeper than the outstanding limit
      - FAIL, ``a_queue_ptr``
    * - ``dma_rd-5``
-     - ``dma_rd`` prove
+     - ``dma_rd`` bmc
      - Errors on beats drained after a flush are dropped
      - FAIL, ``a_err_once``
    * - ``dma_wr-1``
@@ -1337,7 +1349,7 @@ the tree, never to the product.
      - ``top``
      - The collector never issues the flush, so the ring never leaves
        ``R_DRAIN``
-     - FAIL at step 31
+     - FAIL at step 32
    * - ``abort-2``
      - ``dma``
      - ``wr_idle`` ignores the write path
@@ -1345,7 +1357,7 @@ the tree, never to the product.
    * - ``abort-3``
      - ``drain``
      - ``R_STATUS_WAIT`` completes without waiting for the status response
-     - FAIL at step 21
+     - FAIL at step 18
    * - ``abort-4``
      - ``abort_loop`` ``matmul``
      - The collector is disarmed once the job starts, so an abort in the job
@@ -1356,6 +1368,147 @@ A second bug was tried on the ``spill`` task and is not in the table, because
 the task passed with it. With no settle time in ``R_DRAIN`` the status block
 can go out as soon as ``sn_dma`` is idle. The harness units never request in
 the cycle after the flush, so nothing comes late and the proof cannot tell.
+
+Engines and run time
+~~~~~~~~~~~~~~~~~~~~
+
+Each task uses the engine that finished it soonest in our runs. The bounded
+runs of the abort group, the read path and the sequencer use ``abc bmc3``.
+The covers of the spill guard, the sequencer, both DMA paths and the abort
+group, the bounded spill run and the sequencer proof use ``smtbmc`` with
+yices. The divider and FIFO tasks and the spill and DMA proofs use ``smtbmc``
+with bitwuzla. The job loop group is described above and was not changed
+here.
+
+The table gives the user plus system CPU time of the tasks whose engine was
+compared, each run alone beside other jobs that kept the shared eight-core
+machine at a load between 17 and 30. An engine that was stopped is given
+with the point it had reached. Tasks not in the table kept their engine and
+take under 10 s each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine now
+     - CPU before (s)
+     - CPU now (s)
+     - Other engines tried
+   * - ``abort`` ``top``
+     - ``abc bmc3``
+     - 62 (yices)
+     - 29
+     -
+   * - ``abort`` ``drain``
+     - ``abc bmc3``
+     - 157 (yices)
+     - 85
+     - btormc, stopped at step 24 of 30 after 7 minutes
+   * - ``abort`` ``fetch``
+     - ``abc bmc3``
+     - 256 (yices)
+     - 52
+     -
+   * - ``abort`` ``dma``
+     - ``abc bmc3``
+     - 38 (yices)
+     - 28
+     -
+   * - ``dma_rd`` ``bmc``
+     - ``abc bmc3``
+     - 35 (yices)
+     - 11
+     -
+   * - ``dma_rd`` ``prove``
+     - bitwuzla
+     - 25
+     - 25
+     - boolector 26
+   * - ``dma_wr`` ``prove``
+     - bitwuzla
+     - 45
+     - 45
+     - boolector 260
+   * - ``dma_wr`` ``cover``
+     - yices
+     - 34 (bitwuzla)
+     - 12
+     - boolector 16
+   * - ``spill`` ``bmc``
+     - yices
+     - 7.5 (bitwuzla)
+     - 5.6
+     - ``abc bmc3`` 6.2
+   * - ``spill`` ``cover``
+     - yices
+     - 51 (bitwuzla)
+     - 11
+     - boolector 15
+   * - ``fifo`` ``bmc_d3``
+     - bitwuzla
+     - 18
+     - 18
+     - ``abc bmc3`` 23, yices 82
+   * - ``cmd_spill`` ``cover``
+     - yices
+     - 53
+     - 53
+     - bitwuzla stopped at step 26 after 70, boolector stopped later and
+       slower
+   * - ``cmd_spill_bmc`` ``bmc``
+     - ``abc bmc3``
+     - 83
+     - 83
+     - yices 122, bitwuzla stopped at step 24 after 72
+   * - ``div_equiv`` ``bmc_out8``
+     - bitwuzla
+     - 548
+     - 548
+     -
+   * - ``div_equiv`` ``prove_out20``
+     - bitwuzla
+     - 320
+     - 320
+     -
+   * - ``div_equiv`` ``prove_out8``
+     - bitwuzla
+     - 305
+     - 305
+     - yices, stopped at step 2 of the induction after 10 minutes, and
+       boolector, stopped behind bitwuzla in the base case
+   * - ``div_equiv`` ``bmc_out20``
+     - bitwuzla
+     - 289
+     - 289
+     - btormc and ``abc bmc3`` stopped at step 21, bitwuzla with
+       ``--rewrite-level=1`` 276, and slower with a flattened model, a
+       synthesized model (``--syn``) or ``--abstraction-bv-size=8``
+
+The divider tasks are the largest cost left among these. Every bounded step
+after the first quotient leaves the pipeline is a full equivalence check of
+the 12-bit divider, and the last steps of the two bounded runs take one to two
+minutes each. No engine we tried did better than bitwuzla there.
+
+The planted bugs run against the cheapest task that catches them. The four
+read path rows that used the proof now run against the bounded task with
+``abc bmc3``, where each took 4 to 6 s against 8 to 20 s before, and every
+row fails on the same property as before. ``abort-1`` and ``abort-3`` take
+27 and 26 s with ``abc bmc3``, against 48 and 30 s with yices. The other rows
+kept their task. Together the 21 rows other than ``abort-4`` took 447 s of CPU
+before, as the old runner counted it. That figure misses the engines that sby
+stopped, such as the induction of a proof whose base case failed.
+
+On this tree ``make formal FORMAL_JOBS=3`` passed all 34 tasks, caught all 22
+planted bugs and passed the divider simulation in 30 minutes of wall time and
+79 minutes of user plus system CPU (4,756 s), beside other jobs that kept the
+machine at a load near 18. Of the 4,691 s that ``run.py`` counted, the job
+loop group took 2,265 s and its planted bug ``abort-4`` 511 s, the divider
+1,332 s, the other tasks 328 s and the other 21 planted bugs 255 s. The run
+before these changes took 5,666 s with six jobs, and that figure lacks the
+engines that sby stopped. The three longest jobs (``div_equiv`` ``bmc_out8``,
+``abort_loop`` ``matmul`` and ``abort-4``) take about 520 s of CPU each, so
+eight jobs on an idle machine need at least nine minutes. That run was not
+made.
 
 Performance
 -----------

@@ -136,7 +136,7 @@ Test inputs that the project writes are in
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, then `make coverage-report` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 34 of 34 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), and 22 of 22 deliberate test bugs fail their task. The abort proof of a fill in the job loop is not among them. It runs only in `make formal-long`, where it passed on this tree (see Known issues) | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 34 of 34 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), and 22 of 22 deliberate test bugs fail their task. The abort proof of a fill in the job loop is not among them. It runs only in `make formal-long`, where it passed on this tree (see Known issues). With `FORMAL_JOBS=3` on the shared machine `make formal` took 30 minutes of wall time and 79 minutes of CPU | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
