@@ -156,13 +156,21 @@ FORMAL_TIME_LIMIT ?= 900
 FORMAL_RUN := SBY=$(SBY) $(PYTHON) dv/formal/run.py --out $(BUILD)/formal --jobs $(FORMAL_JOBS) \
   --time-limit $(FORMAL_TIME_LIMIT)
 
-.PHONY: formal formal-prove formal-planted formal-sim formal-start
+FORMAL_SIM_JOBS ?= 2
+
+.PHONY: formal formal-all formal-prove formal-planted formal-sim formal-start
 
 # Formal: every task of every dv/formal/*.sby must pass, every planted bug in
 # dv/formal/planted.tsv must make its task fail, the divider comparison also
 # runs in simulation over every 12-bit operand pair, and the start state of the
-# job loop abort proofs must not depend on the first token
-formal: formal-prove formal-planted formal-sim formal-start
+# job loop abort proofs must not depend on the first token. The tasks and the
+# planted bugs share one pool, and the simulation builds beside it with
+# FORMAL_SIM_JOBS compile jobs.
+formal:
+	@$(MAKE) --no-print-directory -j3 formal-all formal-sim formal-start JOBS=$(FORMAL_SIM_JOBS)
+
+formal-all:
+	$(FORMAL_RUN) all
 
 formal-prove:
 	$(FORMAL_RUN) prove
