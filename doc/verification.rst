@@ -603,6 +603,12 @@ machine.
      - One record of 72 beats in each step
      - 172,604
      - 21,342
+   * - ``kv_spill_ffn_aw_hold_l1``
+     - L=1, H=4, F=336, C=32, prefill of 16 rows and one cached decode
+     - ``+aw_hold=1000``
+     - 16 records of 18 beats
+     - 56,112
+     - 24,932
 
 Every test passed, with every K/V record line written as the model gives it.
 The two ``kv_aw_stall`` tests hold AR as well, through ``+bp_pct=95``. In
@@ -892,9 +898,20 @@ With ``cmd_spill-2`` the test stopped on ``a_kv_store_outside_spill``. With
 ``cmd_spill-1`` it stopped on the older ``a_ffn_after_spill``, which checks
 the norm itself. With that assertion also removed from the copy,
 ``kv_aw_stall_p15``, ``kv_aw_stall_p5`` and ``ref_c16_slide_kv`` passed,
-because each spill closed while the early norm was still running. So no
-simulation has yet made the F store rule fire, even on a planted bug. That
-would take a spill that is still open when the early norm ends.
+because each spill closed while the early norm was still running. Those
+tests hold reads back as much as writes, so the norm was as slow as the
+spill. The ``kv_spill_ffn`` tests leave reads free. On the same copy all six
+of them, and ``kv_spill_ffn_aw_hold_l1``, stopped on
+``a_f_store_outside_spill``, so the F store rule does fire in simulation.
+
+``kv_spill_ffn_aw_hold_l1`` leaves the widest margin. Its prefill spills 16
+records of 18 beats (288 beats, well past the 64 that ``sn_dma`` collects)
+with every AW held for 1,000 cycles. On the design its longest pause in
+reading (``kv_read_gap_max``), most likely the FFN phase waiting for the
+spill, is 24,932 cycles, against 4,878 in ``kv_spill_ffn_ref_p16``. Mutant
+row 32 (Mutants, below) makes the sequencer count a spill as done in the
+cycle ``sn_spm`` takes it. ``a_ffn_after_spill`` trusts that same count and
+stays quiet, and the test stops on ``a_f_store_outside_spill``.
 
 DMA read and write paths
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1554,12 +1571,27 @@ or names a handshake, state, counter or flag, and as data otherwise.
 The table ``dv/mutants/mutants.tsv`` is committed before any run. A row leaves
 it only if it does not build or its line is gone, and later draws only add
 rows. ``make mutants`` applies each row whose test is listed in
-``dv/mutants/enabled.txt`` to a copy of the tree and runs that test. A
-mutant is killed when the test fails, including by its cycle watchdog. A build
-error or a wall-clock time-out is not a kill. A row listed in
-``dv/mutants/equivalent.txt`` is instead proved equal to the design with eqy,
-and that proof runs each time. These are deliberate test bugs, never switches
+``dv/mutants/enabled.txt`` to a copy of the tree and runs that test, a unit
+test through ``make unit`` or a test of ``dv/tests/top_tests.txt`` through
+``run_top.py``. A mutant is killed when the test fails, including by its
+cycle watchdog. The build of a row may take an hour, and the simulation 900 s
+from the start of its first seed, so a slow build on a loaded machine leaves
+the test its full time. A build error, a build or simulation past its limit
+and a failed case generation are runner errors, never kills, and each fails
+``make mutants``. A row listed in ``dv/mutants/equivalent.txt`` is instead
+proved equal to the design with eqy, and that proof runs each time. A waiver
+covers a surviving row only. These are deliberate test bugs, never switches
 in the product.
+
+A unit row is built with the coverage flags of ``make test COVERAGE=1``,
+so after that step in CI the objects it shares with the unmutated unit come
+from ccache. A top-level row is built without them. ``run_top.py`` names the
+testbench files by their absolute paths, so a copy misses most of CI's
+top-level objects anyway, and the plain build costs less. The runner starts
+the top-level rows first, then one row of each unit test, and holds the
+later rows of a test until its first row has built, because a copy compiled
+beside it would miss the cache. It prints the CPU time of every row's build
+and run.
 
 .. list-table::
    :header-rows: 1
@@ -1594,9 +1626,77 @@ in the product.
        that took longer than the runner's 15 minutes, so ``mm`` sets its
        watchdog to 5 million cycles in ``dv/unit/mm/plusargs.txt`` (its seeds
        end near 154,000)
+   * - 32
+     - killed
+     - Planted by hand, not drawn. ``sn_cmd_layer`` counts a spill as done
+       in the cycle ``sn_spm`` takes it, so the FFN norm and the gate matmul
+       no longer wait for the spill. Its test ``kv_spill_ffn_aw_hold_l1``
+       stops on ``a_f_store_outside_spill`` (Sequencer spill rules)
    * - all others
      - killed
      - By their unit test
+
+The table gives the user plus system CPU of each test's rows, build and run
+together, as ``make mutants`` printed them in two runs with one worker on
+the shared machine at a load near 20. The first run built every unit row
+plain with an empty cache, as the runner did before. The second built the
+unit rows with coverage after ``make unit COVERAGE=1`` of the same units had
+filled the cache, as in CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows
+     - Plain builds (s)
+     - Coverage builds after CI's (s)
+   * - ``unit:att``
+     - 6
+     - 181
+     - 153
+   * - ``unit:cmd``
+     - 2
+     - 530
+     - 397
+   * - ``unit:dma``
+     - 3
+     - 100
+     - 53
+   * - ``unit:ffn``
+     - 1
+     - 49
+     - 16
+   * - ``unit:head`` (with the eqy proof of row 28)
+     - 7
+     - 320
+     - 311
+   * - ``unit:mm``
+     - 5
+     - 260
+     - 205
+   * - ``unit:nrm``
+     - 6
+     - 167
+     - 104
+   * - ``top:kv_spill_ffn_aw_hold_l1``
+     - 1
+     - 232
+     - 493
+   * - All rows
+     - 31
+     - 1,606 for the 30 unit rows
+     - 1,730, of which 1,237 for the unit rows
+
+The first build of a unit drops from 48 to 69 s to between 14 and 44 s,
+except in ``cmd``, where a mutant in ``sn_cmd_job`` recompiles almost every
+object (304 s plain, 324 s with coverage). In the plain run the eqy proof of
+row 28 ran past 900 s of wall time with one job and was reported as a
+time-out, so its 94 s are only part of its CPU, and that run failed. With
+three jobs it took 161 s in the second run. Row 7 spends 110 s in simulation
+until the ``mm`` watchdog fires. The top-level row was built with coverage
+in the second run. Built plain, as the runner now does, with an empty cache
+and three jobs, it took 232 s and was killed the same way. A whole run
+therefore comes to about 1,470 s, against 1,606 s for one row fewer before.
 
 Continuous integration
 ----------------------
@@ -1677,9 +1777,9 @@ times there mean nothing, so only CPU is given.
      - 61
      -
    * - Mutants
-     - not measured
-     - 967 when stopped, 26 of 30 rows reported
-     - With ccache and two workers. The old flow compiled every row in full, about 2,900 by the plain unit builds above. Row 3 timed out (see below)
+     - 1,606 for 30 rows
+     - 1,469 for 31 rows
+     - One worker. Before, plain unit builds with an empty cache, and row 28 timed out. Now, the unit rows with coverage after CI's unit builds (1,237) and the new top-level row 32 built plain (232). Per test under Mutants
 
 The coverage run of the top-level list and the elaboration were not measured
 in full, so no total is given for the whole of CI. From the
@@ -1712,11 +1812,12 @@ coverage figures of ``make coverage-report`` were not compared with a run of
 ``make coverage`` on this tree. Both merge the data of the same build
 commands and seeds, but the check was not run.
 
-The runner's 900 s limit on a mutant row counts the unit's build. With the
-machine under a load near 20, row 3 (``cmd``) did not finish its build in
-that time and was reported as a time-out, which fails ``make mutants``. On an
-idle machine the ``cmd`` build takes about 300 s of CPU, but a machine that
-runs more mutant workers than it has cores can hit the same limit.
+The runner's 900 s limit on a mutant row used to count the unit's build, and
+with the machine under a load near 20, row 3 (``cmd``) ran out of time in its
+build. The build now has an hour of its own, and the 900 s count only the
+simulation. The eqy proof of row 28 still has 900 s of wall time for about
+2,200 yosys runs. At a load near 24 it ran past that with one job, so it now
+runs with the row's compile jobs.
 
 Synthesis and layout
 --------------------

@@ -26,7 +26,6 @@ BUILD_JOBS = 2
 COVERAGE = True
 TICK = os.sysconf("SC_CLK_TCK")
 MACROS = ["fakeram7_64x256", "fakeram7_256x256", "fakeram7_2048x39", "fakeram7_256x32"]
-COV_VFLAGS = "--coverage-line --coverage-user"
 
 # Outcomes that count for the design; every other one is a runner error
 GOOD = ("killed", "equivalent")
@@ -158,10 +157,11 @@ def run_top(name, copy, log, on_built):
     listing = copy / "mutant_tests.txt"
     listing.write_text(line + "\n")
     build_dir = copy / "build" / "top"
+    # No coverage flags here. run_top.py names the testbench by its absolute
+    # path, so a copy misses the objects of CI's top-level builds anyway, and
+    # the plain build takes about 230 s of CPU against 490 s with coverage.
     command = [sys.executable, "dv/tests/run_top.py", "--tests", str(listing), "--build-dir",
                str(build_dir), "-j", str(BUILD_JOBS), "--timeout", str(TIME_LIMIT)]
-    if COVERAGE:
-        command += ["--vflags", COV_VFLAGS]
     # run_top.py stops the simulation at TIME_LIMIT itself, and the margin
     # here only covers its report
     status, build_cpu, cpu = run_phased(command, copy, log,
@@ -271,7 +271,7 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=BUILD_JOBS,
                         help="C++ compile jobs of each mutant's build")
     parser.add_argument("--plain", action="store_true",
-                        help="build without the coverage flags of CI's test builds")
+                        help="build unit rows without the coverage flags of CI's unit builds")
     parser.add_argument("--id", action="append", default=[])
     args = parser.parse_args()
     BUILD_JOBS = args.build_jobs

@@ -137,7 +137,7 @@ Test inputs that the project writes are in
 | RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, then `make coverage-report` |
 | Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 34 of 34 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), and 22 of 22 deliberate test bugs fail their task. The abort proof of a fill in the job loop is not among them. It runs only in `make formal-long`, where it passed on this tree (see Known issues) | `make formal` |
-| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy, 1 waived | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 31 rows: 29 killed (row 32 by the top-level test `kv_spill_ffn_aw_hold_l1`), 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
 | Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale and rnd_vdiv pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other ten pieces were not laid out | `make pnr UNIT=name` |
@@ -193,10 +193,10 @@ head, head_sample, rope, rnd, nrm and spm have not been laid out
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. The `fill` proof takes about 67 minutes of CPU, past the time limit of `make formal`, so it runs only in `make formal-long`, outside CI. It passed there on this tree, but no deliberate test bug has been run against it. Its cover task runs in `make formal` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
-| Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. No simulation has made the F store rule fire, even in a copy with the FFN norm's wait and `a_ffn_after_spill` removed, because each spill closed before that norm ended |
+| Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
 | CI time | A run of `.ci/run` on this machine passed in 92 minutes of wall time and 220 minutes of user plus system time on eight cores, shared with a layout and other checks, on the tree before the job loop abort proofs joined `make formal`. The aim of 30 minutes of wall time and 160 minutes of CPU is not met. With those proofs a run needs about 265 minutes of CPU, so a two-core machine would pass CI's limit of 120 minutes (`doc/verification.rst`, Continuous integration) |
 | CI runs the coverage builds only | `make test COVERAGE=1` gave the same verdicts as `make test` wherever both ran, but the coverage builds draw different random bus timing, so 14 of the first 50 top-level tests ran a different number of cycles than in the plain builds. CI therefore does not drive exactly the stimulus of a plain `make test`. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
-| Mutant time limit includes the build | The 900 s limit of a mutant row counts its unit build. On the shared machine under heavy load, row 3 (`cmd`) timed out in its build, which fails `make mutants` |
+| Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It now runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows take about 25 minutes of CPU in CI, of which the two `cmd` rows take 6.6 and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | K/V record checks | The testbench compares the K/V records in memory with the model's only for jobs whose last step keeps its window, so `kv_aw_stall_p15`, whose last step slides, checks its spills only through the logits of the steps that read them back. A line the job may reuse is accepted at its old value, so a spill dropped in the last step of a job would not be seen. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
 | Spill and F store at the ports | The `kv_spill_ffn_*` tests hold the write channel off so that the FFN phase waits on a spill, but the ports cannot show how close the first F store write comes to the spill's done. They catch a missing or much shortened wait, not one a few cycles short, which rests on the sequencer proof and on `a_f_store_outside_spill`. A decode spill below D = 512 fits in the write bursts that `sn_dma` collects and cannot be held open from the bus, so the cut build never holds a decode spill open |
