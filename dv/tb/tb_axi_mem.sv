@@ -92,7 +92,14 @@ module tb_axi_mem
   int unsigned fault_hits = 0;
   bit random_ids = 1'b0;
 
+  // The bus draws come from a generator of our own, seeded from +seed. We do
+  // not use $urandom because Verilator's X randomization draws from the same
+  // stream, and a coverage build draws there differently from a plain one.
+  longint unsigned draw_state = 64'd1;
+
   initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) draw_state = longint'(unsigned'(seed));
     void'($value$plusargs("rd_lat=%d", rd_lat));
     void'($value$plusargs("lat_jitter=%d", lat_jitter));
     void'($value$plusargs("r_gap_pct=%d", r_gap_pct));
@@ -192,8 +199,19 @@ module tb_axi_mem
     return address + 15 >= burst.err_first && address <= burst.err_last;
   endfunction
 
+  // splitmix64
+  function automatic int unsigned draw();
+    longint unsigned mixed;
+    draw_state += 64'h9e37_79b9_7f4a_7c15;
+    mixed = draw_state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
   function automatic bit chance(int unsigned percent);
-    return percent != 0 && ($urandom % 100) < percent;
+    return percent != 0 && (draw() % 100) < percent;
   endfunction
 
   function automatic int unsigned outstanding_reads();
@@ -238,7 +256,7 @@ module tb_axi_mem
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
         burst.resp = burst_resp(araddr, burst.beats, 1'b1, burst.err_first, burst.err_last);
-        burst.due = cycle + rd_lat + (lat_jitter == 0 ? 0 : $urandom % (lat_jitter + 1));
+        burst.due = cycle + rd_lat + (lat_jitter == 0 ? 0 : draw() % (lat_jitter + 1));
         if (burst.due < last_read_due) burst.due = last_read_due;
         last_read_due = burst.due;
         read_queue.push_back(burst);
@@ -258,7 +276,7 @@ module tb_axi_mem
           rdata  <= peek(burst.address + 16 * burst.beat);
           rresp  <= beat_in_fault(burst) ? burst.resp : RESP_OKAY;
           rlast  <= burst.beat + 1 == burst.beats;
-          rid    <= random_ids ? 4'($urandom) : 4'd0;
+          rid    <= random_ids ? 4'(draw()) : 4'd0;
           rvalid <= 1'b1;
         end else begin
           rvalid <= 1'b0;
@@ -293,7 +311,7 @@ module tb_axi_mem
         write_queue[0].beat++;
         if (write_queue[0].beat == burst.beats) begin
           response.resp = burst.resp;
-          response.due  = cycle + (b_delay == 0 ? 0 : $urandom % (b_delay + 1));
+          response.due  = cycle + (b_delay == 0 ? 0 : draw() % (b_delay + 1));
           b_queue.push_back(response);
           void'(write_queue.pop_front());
         end
@@ -307,7 +325,7 @@ module tb_axi_mem
       if (!bvalid || bready) begin
         if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
           bresp  <= b_queue[0].resp;
-          bid    <= random_ids ? 4'($urandom) : 4'd0;
+          bid    <= random_ids ? 4'(draw()) : 4'd0;
           bvalid <= 1'b1;
         end else begin
           bvalid <= 1'b0;

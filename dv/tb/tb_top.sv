@@ -2027,11 +2027,9 @@ module tb_top
 
   initial begin
     string err_file;
-    int seed;
     int count;
     bit ok;
 
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("case=%s", case_dir));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_at_write=%d", reset_at_write));
