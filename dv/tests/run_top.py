@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import queue
 import re
 import resource
 import shlex
@@ -25,6 +26,10 @@ EXTRA_VFLAGS = []
 EXTRA_PLUSARGS = []
 SOURCES = None
 GEN_CPU = {}
+
+# The model compiles at -O1 in place of Verilator's -Os, which takes almost
+# twice the compile time and simulates no faster. The slow path stays at -O0.
+COMPILE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 
 CONFIGS = {
     "full": ["-GC_CAP=256", "-GH_CAP=16", "-GF_CAP=1376", "-GP_ROPE_CAP=256"],
@@ -79,7 +84,7 @@ def build(config, log):
     sources += sorted(bench, key=lambda path: not path.endswith("_pkg.sv"))
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-lint", "-Wno-style",
                "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "-O2", "--timescale", "1ns/1ps",
-               "-j", str(JOBS), "--top-module", "tb_top", "-Mdir", os.path.join(folder, "obj"),
+               *COMPILE_FLAGS, "-j", str(JOBS), "--top-module", "tb_top", "-Mdir", os.path.join(folder, "obj"),
                "-o", os.path.join(folder, "sim"), "-I" + os.path.join(ROOT, "rtl", "pkg"),
                *CONFIGS[config], *EXTRA_VFLAGS, *sources]
     start = time.time()
@@ -266,43 +271,74 @@ def main():
             print(f"{test['name']:28} {test['config']:5} {test['expect']}")
         return 0
 
+    printing = threading.Lock()
+
     def log(message):
-        print(message, flush=True)
+        with printing:
+            print(message, flush=True)
 
-    built = {config: build(config, log) for config in sorted({test["config"] for test in tests})}
+    # Builds run one at a time, the one with the most tests first, and the
+    # tests of a build start as soon as it is done. We keep to one build at a
+    # time so that the compile memory stays as it was.
     counts = {"passed": 0, "failed": 0, "xfailed": 0, "xpassed": 0}
-    runnable = [test for test in tests if built[test["config"]]]
-    for test in tests:
-        if not built[test["config"]]:
-            counts["failed" if test["expect"] == "pass" else "xfailed"] += 1
-            log(f"FAIL   {test['name']}: {test['config']} build failed")
+    configs = sorted({test["config"] for test in tests},
+                     key=lambda config: (-sum(test["config"] == config for test in tests), config))
+    events = queue.Queue()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.workers) as pool:
-        futures = [pool.submit(run_test, test, args.timeout) for test in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            outcome = future.result()
-            test = outcome["test"]
-            expected = test["expect"] == "pass"
-            where = os.path.relpath(outcome["folder"], ROOT)
-            found = outcome["metrics"]
-            metrics = " ".join(f"{key}={value}" for key, value in found.items()
-                               if key in ("job_cycles", "bytes_read", "bytes_written",
-                                          "cnt_bitlinear", "cnt_busy", "abort_cycles",
-                                          "abort_cycles_worst", "cycles"))
-            if int(found.get("cnt_bitlinear", 0)):
-                fraction = int(found.get("cnt_busy", 0)) / int(found["cnt_bitlinear"])
-                metrics += f" busy_fraction={fraction:.3f}"
-            if outcome["passed"]:
-                label = "PASS" if expected else "XPASS"
-                counts["passed" if expected else "xpassed"] += 1
-                log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s, {outcome['cpu']:.0f} s CPU) "
-                    f"{metrics}")
-            else:
-                label = "FAIL" if expected else "XFAIL"
-                counts["failed" if expected else "xfailed"] += 1
-                log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s, {outcome['cpu']:.0f} s CPU): "
-                    f"{outcome['reason']}")
-                log(f"       case {where}, log {os.path.relpath(outcome['log'], ROOT)}")
+    def build_config(config):
+        try:
+            built = build(config, log)
+        except Exception as error:
+            log(f"BUILD FAILED {config}: {error!r}")
+            built = False
+        events.put(("built", config, built))
+
+    def report(outcome):
+        test = outcome["test"]
+        expected = test["expect"] == "pass"
+        where = os.path.relpath(outcome["folder"], ROOT)
+        found = outcome["metrics"]
+        metrics = " ".join(f"{key}={value}" for key, value in found.items()
+                           if key in ("job_cycles", "bytes_read", "bytes_written",
+                                      "cnt_bitlinear", "cnt_busy", "abort_cycles",
+                                      "abort_cycles_worst", "cycles"))
+        if int(found.get("cnt_bitlinear", 0)):
+            fraction = int(found.get("cnt_busy", 0)) / int(found["cnt_bitlinear"])
+            metrics += f" busy_fraction={fraction:.3f}"
+        if outcome["passed"]:
+            label = "PASS" if expected else "XPASS"
+            counts["passed" if expected else "xpassed"] += 1
+            log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s, {outcome['cpu']:.0f} s CPU) "
+                f"{metrics}")
+        else:
+            label = "FAIL" if expected else "XFAIL"
+            counts["failed" if expected else "xfailed"] += 1
+            log(f"{label:6} {test['name']} ({outcome['seconds']:.0f} s, {outcome['cpu']:.0f} s CPU): "
+                f"{outcome['reason']}")
+            log(f"       case {where}, log {os.path.relpath(outcome['log'], ROOT)}")
+
+    pending = len(configs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.workers) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=1) as builders:
+        for config in configs:
+            builders.submit(build_config, config)
+        while pending:
+            event = events.get()
+            pending -= 1
+            if event[0] == "test":
+                report(event[1].result())
+                continue
+            _, config, built = event
+            for test in tests:
+                if test["config"] != config:
+                    continue
+                if not built:
+                    counts["failed" if test["expect"] == "pass" else "xfailed"] += 1
+                    log(f"FAIL   {test['name']}: {config} build failed")
+                    continue
+                pending += 1
+                future = pool.submit(run_test, test, args.timeout)
+                future.add_done_callback(lambda done: events.put(("test", done)))
 
     if counts["xfailed"] or counts["xpassed"]:
         print(f"known issues: {counts['xfailed']} xfailed, {counts['xpassed']} xpassed")
