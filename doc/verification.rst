@@ -1601,116 +1601,141 @@ in the product.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs every test once. ``make lint test elab COVERAGE=1`` builds
-each unit testbench and the three top-level builds with line and user
-coverage under ``build/cov``, and passes or fails exactly as ``make test``
-does. ``make coverage-report`` then merges the data those runs left and
-applies the checks of ``make coverage`` without building or running
-anything. It fails when a unit, or a listed top-level test expected to pass,
-left no data, so a partial or stale run cannot pass. As in ``make coverage``,
-only the default seed of each unit is merged, and the extra seeds write their
-data under their own names. ``make formal`` and ``make mutants`` follow.
-
-The parallel steps are sized from the machine. ``nproc`` gives the top-level
-workers and the formal tasks, and half of it gives the units that build side
-by side (``UNIT_JOBS``) and the mutant workers, each with two compile jobs. The
-elaboration reads run one per 8 GB of available memory, between one and four.
-The C++ of every Verilator build goes through ccache, with the cache in
-``build/ccache``. The mutants gain most from it, because the copies of one
-unit share all but one or two of its object files, so the runner starts one
-row of each test first and the later rows of that unit compile little.
-
-The table gives the user plus system CPU of each stage, measured stage by
-stage on the shared eight-core machine while other jobs kept its load near 20.
-CPU seconds on a machine that busy run higher than on an idle one, and wall
-times there mean nothing, so only CPU is given.
+``.ci/run`` runs every check once, in four stages that run side by side. A
+stage that fails leaves the others running, and CI fails when any of them
+fails.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - CPU before (s)
-     - CPU now (s)
+     - Commands
+     - Parallel work
+   * - ``tests``
+     - ``make test COVERAGE=1``, then ``make coverage-report`` and
+       ``make mutants``
+     - ``nproc / 2`` unit builds of two compile jobs each, ``nproc``
+       top-level workers, ``nproc / 2`` mutant workers of two compile jobs
+       each
+   * - ``formal``
+     - ``make formal``
+     - ``nproc / 2`` tasks
+   * - ``elab``
+     - ``make elab``
+     - One read per 8 GB of available memory once 8 GB is set aside, at
+       least one and at most four
+   * - ``lint``
+     - ``make lint``
+     - One tool at a time
+
+Each stage writes its output to ``build/ci/<stage>.log``. When the last stage
+ends, the script prints the result and minutes of each stage, the last 15
+lines of every log and the whole log of a failed stage, so a failure can be
+read in the CI output. Every stage runs in a process group of its own, so a
+cancelled run stops all of them and exits with 130. ``CI_DRY_RUN=1 .ci/run``
+goes through the same scheduling but only prints the commands, with the sizes
+this machine would get. We checked the scheduling with a stand-in ``make``
+that fails one chosen target. A failure of ``make lint``, of ``make formal``
+or of ``make coverage-report`` inside the tests stage each made the run exit
+with 1 and name that stage, and the other stages ran to their end.
+
+Memory decides the layout. An elaboration read peaks near 7.5 GB, and the
+compile jobs of the other stages can take about 8 GB between them, so the
+reads are counted after setting that aside. On a machine with 24 GB the reads
+therefore run one at a time. The mutants run after the tests rather than
+beside them because their unit builds would otherwise compile at the same
+time as the test builds.
+
+``make test COVERAGE=1`` builds each unit testbench and the three top-level
+builds with line and user coverage under ``build/cov``, and passes or fails
+exactly as ``make test`` does. ``make coverage-report`` then merges the data
+those runs left and applies the checks of ``make coverage`` without building
+or running anything. It fails when a unit, or a listed top-level test
+expected to pass, left no data, so a partial or stale run cannot pass. As in
+``make coverage``, only the default seed of each unit is merged, and the
+extra seeds write their data under their own names. The C++ of every
+Verilator build goes through ccache, with the cache in ``build/ccache``. The
+mutants gain most from it, because the copies of one unit share all but one
+or two of its object files.
+
+``run_top.py`` builds the full, cut and stub testbenches one at a time, the
+full one first because 280 of the 292 tests use it, and the tests of a build
+start as soon as it is built. One build at a time keeps the compile memory
+where it was. The model's C++ compiles at ``-O1`` (``OPT_FAST`` and
+``OPT_GLOBAL``) in place of Verilator's ``-Os``, and the slow path keeps its
+default of ``-O0``. On the cut build with coverage this took the compile from
+490 to 264 s of CPU, and the nine cut tests did not run slower.
+
+The memory model draws its bus timing (the ready backpressure, the gaps in R,
+the read latency jitter, the write response delay and the random IDs) from a
+splitmix64 generator of its own, seeded from ``+seed``. It used to draw from
+``$urandom``, whose stream Verilator shares with the random values of
+``--x-initial unique`` and ``--x-assign unique``. A coverage build draws from
+that stream differently, so 14 of the first 50 tests ran a different number
+of cycles there than in a plain build. With the generator of its own, all of
+the first 50 tests ran the same job cycles and the same total cycles in the
+plain and the coverage builds, with the same verdicts. With ``+seed=2`` the
+two ``tb_stub`` tests ran 128 and 109 job cycles against 137 and 102 at the
+default seed, so the draws do follow ``+seed``. Note that the new generator
+gave every test with random bus timing new stimulus. All 292 tests of the
+list passed with it in the coverage builds, and the first 50 in the plain
+builds.
+
+The table gives the user plus system CPU of the top-level runs on this tree,
+measured with ``run_top.py`` on the shared eight-core machine while other
+jobs (a layout, a synthesis run and proofs) kept its load between 10 and 27.
+CPU seconds on a machine that busy run higher than on an idle one, and wall
+times there mean little, so only CPU is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CPU (s)
      - Note
-   * - Model tests
-     - 18
-     - 18
-     -
-   * - Unit tests, plain builds, every seed
-     - 1,429
-     - not run
-     -
-   * - Unit tests, coverage builds
-     - not measured
-     - 1,281 for 11 units
-     - The spm build was stopped unfinished (its plain run took 351). The old stage ran the default seed only
-   * - Top-level builds, plain (cut, full, stub)
-     - 673
-     - not run
-     - 237, 356 and 80
-   * - Top-level list, plain, cases and simulations
-     - 1,814
-     - not run
-     - 274 passed
-   * - Top-level builds, coverage (cut, full, stub)
-     - 1,174
-     - 1,174
-     - 432, 627 and 115
-   * - Top-level list, coverage, cases and simulations
-     - not measured
-     - 609 for the first 50 tests
-     - The same 50 tests took 463 of simulation in the plain builds, and case generation takes about 0.8 s a test
-   * - Elaboration, lint and the coverage merge
-     - not measured
-     - not measured
-     -
-   * - Formal proofs
-     - 2,006
-     - 2,006
-     - 22 tasks, three at a time. The longest took 542 s
-   * - Formal deliberate test bugs
-     - 321
-     - 321
-     - 19 rows
-   * - Formal divider simulation
-     - 61
-     - 61
-     -
-   * - Mutants
-     - not measured
-     - 967 when stopped, 26 of 30 rows reported
-     - With ccache and two workers. The old flow compiled every row in full, about 2,900 by the plain unit builds above. Row 3 timed out (see below)
+   * - Cut build with coverage, ``-Os``
+     - 490
+     - ``run_top.py -k cut_ -j 3`` with the coverage flags
+   * - Cut build with coverage, ``-O1``
+     - 264
+     - The same command
+   * - The nine cut tests, ``-Os`` and ``-O1``
+     - 228 and 192
+     - Cases and simulations, the same cycles in both
+   * - Builds with coverage, ``-O1`` (full, cut, stub)
+     - 271, 264 and 105
+     - 627, 432 and 115 at ``-Os`` in the earlier measurement
+   * - Plain builds, ``-O1`` (full, cut, stub)
+     - 173, 181 and 96
+     - 356, 237 and 80 at ``-Os`` in the earlier measurement
+   * - The first 50 tests, plain builds
+     - 382
+     - Cases and simulations, ``run_top.py -j 2`` on the first 50 lines of
+       the list. All 50 passed. The earlier measurement at ``-Os`` gave 463
+   * - The same tests, coverage builds
+     - 620
+     - All 50 passed. Part of this ran at a higher load than the plain run.
+       The earlier measurement at ``-Os`` gave 609
+   * - The whole list, coverage builds
+     - 1,991
+     - Cases and simulations of all 292 tests, one run of each, spread over
+       several ``run_top.py`` runs of one to three workers. All passed
 
-The coverage run of the top-level list and the elaboration were not measured
-in full, so no total is given for the whole of CI. From the
-rows above, the coverage run of the top-level list comes to about 3,300 s
-(its builds, case generation at the plain run's figure, and simulation about
-22% above the plain builds' 1,585 s). Against the old flow that drops the
-plain unit and top-level runs (about 3,900 s) and most of the mutant builds.
-A run of ``.ci/run`` with an empty HOME on this machine (8 cores, 24 GB)
-passed on the tree before the job loop abort proofs joined ``make formal``.
-It took 92 minutes of wall time and 220 minutes of user plus system time, so
-it meets neither target. It was not a clean run: a unit layout held four
-cores and 8 GB for its first 23 minutes, so ``.ci/run`` sized the elaboration
-reads at one at a time, and the four reads took 38 minutes in series. A
-``make formal`` of the final tree and the long fill proof ran beside its
-later stages. ``make formal`` of the final tree, with the job loop group,
-took 27 minutes of wall time with six jobs and 94 minutes of CPU time on the
-shared machine, against 40 minutes of CPU before the group. From these
-figures a whole run of the final tree needs about 265 minutes of CPU, which
-two cores cannot finish within CI's limit of 120 minutes. The elaboration
-reads (about 40 minutes of CPU, 7.5 GB each) and the job loop proofs are the
-largest single costs left.
+Over these 50 tests the coverage builds took about 1.6 times the CPU of the
+plain ones, which makes coverage the largest cost of the top-level run.
 
-Coverage instrumentation left every verdict the same where both builds ran
-(the 12 plain units and 11 of the coverage units, and the first 50 tests of
-the top-level list). It does change the random stimulus, though. In 14 of those
-50 tests (``ref_bp``, ``cut_t32``, ``bad_trit`` and the stub tests among them)
-the coverage build ran a different number of job cycles than the plain build,
-so CI and a plain ``make test`` do not drive exactly the same bus timing. The
-coverage figures of ``make coverage-report`` were not compared with a run of
-``make coverage`` on this tree. Both merge the data of the same build
-commands and seeds, but the check was not run.
+The other stages were not measured again. From the earlier measurements the
+unit tests in coverage builds take about 1,700 s, the elaboration reads about
+2,400 s, ``make formal`` about 5,600 s and the mutants about 1,500 s, so
+formal and the elaboration alone come to about 130 minutes. Against the
+earlier estimate of about 265 minutes for a whole run, the faster top-level
+builds save about 10 minutes of CPU. By that estimate a run still needs about
+250 minutes, well above the aim of 160. A whole run of ``.ci/run`` was not
+timed on this tree because the machine was shared, so neither its wall time
+nor its CPU time was measured. The coverage figures of
+``make coverage-report`` were not compared with a run of ``make coverage`` on
+this tree. Both merge the data of the same build commands and seeds, but the
+check was not run.
 
 The runner's 900 s limit on a mutant row counts the unit's build. With the
 machine under a load near 20, row 3 (``cmd``) did not finish its build in

@@ -111,11 +111,13 @@ make lint test elab
 | `make pnr-xcheck` | The synthesized netlist of one unit (`XCHECK_UNIT`, csr by default) started from X in Icarus, checking every control output is known after reset (outside CI) |
 | `make gate-test` | The short reference-shape top-level test of `dv/gate/gate_tests.txt` on the cut build, with one unit's synthesized netlist in place of its RTL, for each unit of `GATE_UNIT` in turn (csr, cmd, dma and wld by default; outside CI) |
 
-`.ci/run` installs what is missing (ccache among it), then runs
-`make lint test elab COVERAGE=1`, `make coverage-report`, `make formal` and
-`make mutants`, so every test runs once and its coverage comes from that run.
-It sizes every parallel step from `nproc`, and the elaboration reads from the
-available memory at one per 8 GB. Verilator's C++ goes through ccache with its
+`.ci/run` installs what is missing (ccache among it), then runs four stages
+side by side, each with its log in `build/ci`: `make lint`, `make formal`,
+`make elab`, and `make test COVERAGE=1` followed by `make coverage-report` and
+`make mutants`. Every test runs once and its coverage comes from that run. The
+stages are sized from `nproc`, and the elaboration reads from the available
+memory. CI fails when any stage fails, and the end of its output shows the
+whole log of each failed stage. Verilator's C++ goes through ccache with its
 cache in `build/ccache`, which the mutant copies share.
 `doc/verification.rst` (Continuous integration) gives the time of each stage.
 Test inputs that the project writes are in
@@ -194,8 +196,8 @@ head, head_sample, rope, rnd, nrm and spm have not been laid out
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. The `fill` proof takes about 67 minutes of CPU, past the time limit of `make formal`, so it runs only in `make formal-long`, outside CI. It passed there on this tree, but no deliberate test bug has been run against it. Its cover task runs in `make formal` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. No simulation has made the F store rule fire, even in a copy with the FFN norm's wait and `a_ffn_after_spill` removed, because each spill closed before that norm ended |
-| CI time | A run of `.ci/run` on this machine passed in 92 minutes of wall time and 220 minutes of user plus system time on eight cores, shared with a layout and other checks, on the tree before the job loop abort proofs joined `make formal`. The aim of 30 minutes of wall time and 160 minutes of CPU is not met. With those proofs a run needs about 265 minutes of CPU, so a two-core machine would pass CI's limit of 120 minutes (`doc/verification.rst`, Continuous integration) |
-| CI runs the coverage builds only | `make test COVERAGE=1` gave the same verdicts as `make test` wherever both ran, but the coverage builds draw different random bus timing, so 14 of the first 50 top-level tests ran a different number of cycles than in the plain builds. CI therefore does not drive exactly the stimulus of a plain `make test`. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
+| CI time | `.ci/run` now runs lint, the tests, formal and the elaboration reads side by side, and the top-level builds compile at `-O1`, which took the cut build with coverage from 490 to 264 s of CPU. No whole run was timed on this tree. Formal and the elaboration reads alone take about 130 minutes of CPU in the earlier measurements, so a run still needs about 250 minutes against the aim of 160, and a two-core machine would need about 125 minutes against CI's limit of 120. On a 24 GB machine the four reads run one at a time beside the other stages, and in series they took 38 minutes on the earlier run, past the aim of 30 minutes of wall time (`doc/verification.rst`, Continuous integration) |
+| CI runs the coverage builds only | CI does not run a plain `make test`. The memory model now draws its bus timing from a generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. The new generator gave every test with random bus timing new stimulus. All 292 tests passed with it in the coverage builds, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant time limit includes the build | The 900 s limit of a mutant row counts its unit build. On the shared machine under heavy load, row 3 (`cmd`) timed out in its build, which fails `make mutants` |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | K/V record checks | The testbench compares the K/V records in memory with the model's only for jobs whose last step keeps its window, so `kv_aw_stall_p15`, whose last step slides, checks its spills only through the logits of the steps that read them back. A line the job may reuse is accepted at its old value, so a spill dropped in the last step of a job would not be seen. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
