@@ -1724,6 +1724,11 @@ times there mean little, so only CPU is given.
 Over these 50 tests the coverage builds took about 1.6 times the CPU of the
 plain ones, which makes coverage the largest cost of the top-level run.
 
+The unit builds already compile at ``-O1``. Leaving their slow path at
+``-O0`` was tried on ``rope`` alone, where
+``make unit UNIT=rope COVERAGE=1 JOBS=2`` took 75 s of CPU before and 74 s
+after, so the unit flags stay as they were.
+
 The other stages were not measured again. From the earlier measurements the
 unit tests in coverage builds take about 1,700 s, the elaboration reads about
 2,400 s, ``make formal`` about 5,600 s and the mutants about 1,500 s, so
