@@ -25,7 +25,7 @@ UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f
 # COVERAGE=1 builds every test of make test with line and user coverage under
 # $(BUILD)/cov and keeps the data there for make coverage-report
 COVERAGE ?=
-COV_VFLAGS := --coverage-line --coverage-user
+COV_VFLAGS := --coverage-line --coverage-user $(CURDIR)/dv/coverage/coverage.vlt
 ifeq ($(COVERAGE),1)
 UNIT_DIR = $(BUILD)/cov/unit/$(UNIT)
 UNIT_VFLAGS := $(COV_VFLAGS)

@@ -13,7 +13,7 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "coverage")
 THRESHOLD = 90.0
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", os.path.join(HERE, "coverage.vlt")]
 UNIT_VFLAGS = ("--binary --timing --assert -Wno-lint -Wno-style -Wno-fatal "
                "--x-assign unique --x-initial unique -O2 -CFLAGS -O1")
 SIM_ARGS = "+verilator+rand+reset+2 +verilator+seed+1"
