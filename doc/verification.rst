@@ -2077,8 +2077,10 @@ At the layout sizes every unit passes, and only ``sn_csr`` has pairs. It
 answers APB without wait states, so ``prdata`` and ``pslverr`` are decoded
 from the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
 ``sn_cmd``. These pairs are listed with the time left between the APB and
-unit budgets (888 ps and 444 ps). Every other pair found on earlier trees is
-now registered:
+unit budgets (888 ps and 444 ps). On this tree the check was run again for
+head_sample, nrm and ffn, and none of them has a pair. Each run took 13 to
+15 s on the netlist of the X check below. Every other pair found on earlier
+trees is now registered:
 
 .. list-table::
    :header-rows: 1
@@ -2127,7 +2129,53 @@ synthesized netlist (``syn/pnr/xcheck.py``), starts it from X in Icarus with
 the ASAP7 cell models, holds reset for 8 cycles and then checks for 32 cycles
 that every control output (a name ending in valid, ready, last, err, done,
 flush and the like) is known. At the layout sizes it passes for every unit
-of the table above.
+of the table above. On this tree it was run again for the units below, each
+with its own synth step on 2 cores. The times include synthesis, and the
+peak memory is that of the largest single process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Control outputs checked
+     - Time
+     - Peak memory
+     - Result
+   * - spm
+     - 29,357
+     - 25
+     - 159 s
+     - 0.4 GB
+     - Pass
+   * - spm_kv
+     - 20,895
+     - 1
+     - 155 s
+     - 0.3 GB
+     - Pass
+   * - head_sample
+     - 27,519
+     - 1
+     - 174 s
+     - 0.4 GB
+     - Pass
+   * - nrm
+     - 28,068
+     - 9
+     - 268 s
+     - 0.4 GB
+     - Pass
+   * - ffn
+     - 28,964
+     - 4
+     - 224 s
+     - 0.4 GB
+     - Pass
+
+The spm netlist contains ``sn_spm_arb``, which now holds the scratchpad's hold
+stage and arbiters. The other units passed on the previous tree, and rnd,
+rnd_vdiv and nrm_scale on the tree before that move.
 
 On its first runs it failed for att, spm, head, dma, wld, rnd and nrm, and
 each finding was fixed in the RTL. In ``sn_att`` the beat count and head
@@ -2189,21 +2237,25 @@ several times slower. With the platform's UDP flops the run took longer than
 the build for the largest units. The flop models cut the wld run from 404 s to
 46 s, and the nrm run, which was stopped after 42 minutes with the UDP flops,
 now ends in 61 s. Above about 100,000 cells Verilator's own conversion takes
-most of the build (1,014 of 1,155 s for rnd and 738 of 869 s for spm).
+most of the build (1,014 of 1,155 s for rnd, and 1,404 of 2,165 s for spm on
+this tree). ``GATE_VFLAGS`` also passes ``--stats``, so the build folder keeps
+Verilator's time for each of its stages (``obj/Vtb_top__stats.txt``).
 
-Every run in the table used the flop models. The netlists were synthesized
-from tree 7945591, except for wld and ffn, whose rows come from an earlier
-tree with the same wld and ffn RTL. The earlier runs of csr, cmd, dma and nrm
-used the platform's UDP flops, and these runs replace them.
+Every run in the table used the flop models. The csr and spm netlists were
+synthesized from this tree, with ``sn_spm_arb`` inside the spm netlist. The
+other netlists come from tree 7945591, except for wld and ffn, whose rows come
+from an earlier tree with the same wld and ffn RTL. The earlier runs of csr,
+cmd, dma and nrm used the platform's UDP flops, and these runs replace them.
 
-The table gives the runs made, on a shared machine with a load of about 14
-on 8 cores and a layout running beside them, so the times are only a rough
-guide. Cells are the standard cells of the netlist (macros in parentheses),
-synthesis is the wall time of the stock synth step with 2 cores, and the
-build time is Verilator's own wall time for the whole top. Peak memory is
-that of the largest single process of the build and run, and all processes
-of the spm build together peaked at 5.1 GB. A passing run takes 67,854
-cycles, as on the RTL cut build.
+The table gives the runs made, on a shared machine with a load of about 14 on
+8 cores (about 20 for the spm run of this tree) and other builds beside them,
+so the times are only a rough guide. Cells are the standard cells of the
+netlist (macros in parentheses), synthesis is the wall time of the stock synth
+step with 2 cores, and the build time is Verilator's own wall time for the
+whole top. Peak memory is that of the largest single process of the build and
+run. All processes of the earlier spm build together peaked at 5.1 GB. A
+passing run takes 67,854 cycles, as on the RTL cut build. The whole ``make
+gate-test GATE_UNIT=spm JOBS=2`` took 54 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -2217,12 +2269,12 @@ cycles, as on the RTL cut build.
      - Test run
      - Result
    * - csr
-     - 7945591
+     - this tree
      - 2,342
-     - 35 s
-     - 59 s
-     - 0.4 GB
-     - 38 s
+     - 37 s
+     - 104 s
+     - 0.5 GB
+     - 30 s
      - Pass
    * - cmd
      - 7945591
@@ -2273,12 +2325,12 @@ cycles, as on the RTL cut build.
      - 54 s
      - Pass
    * - spm
-     - 7945591
-     - 155,425 (46)
-     - 597 s
-     - 869 s
+     - this tree
+     - 154,975 (46)
+     - 931 s
+     - 2,165 s
      - 2.9 GB
-     - 93 s
+     - 147 s
      - Pass
    * - att
      - 7945591
@@ -2345,3 +2397,14 @@ Verilator build was stopped by hand after 17 minutes for lack of time,
 while Verilator was still converting the design with 5.8 GB in use and had
 not yet written any C++. The tmx synth step was stopped after 71 minutes,
 18 of them in ABC on some 303,000 logic nodes, so tmx has no netlist yet.
+
+On this tree we tried to shorten the att synth step with the flow's ABC area
+script (``ABC_AREA=1``), which runs one choice and mapping pass in place of
+the speed script's five rounds. Yosys reached ABC after 13.5 minutes, but
+after 22.7 minutes in ABC the ABC process held 13.2 GB and the machine had
+less than 1 GB left beside other builds, so the run was stopped and the flow
+keeps the speed script. If Verilator's conversion grows with the cell count,
+the att netlist, at four times the cells of spm, would take about 90 minutes
+to convert under the load of the spm run. No Verilator option (``-O0``,
+``-fno-`` passes, ``--output-split``) has been tried on a netlist of this
+size, and tmx was not run again.

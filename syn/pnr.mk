@@ -104,7 +104,7 @@ GATE_DIR = $(BUILD)/gate
 GATE_TIMEOUT ?= 7200
 # The C++ of a netlist model is compiled at -O0. At the default -Os the
 # compiler takes most of a build, and the test itself runs for seconds.
-GATE_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+GATE_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --stats
 
 .PHONY: gate-test gate-unit
 
