@@ -2405,6 +2405,9 @@ after 22.7 minutes in ABC the ABC process held 13.2 GB and the machine had
 less than 1 GB left beside other builds, so the run was stopped and the flow
 keeps the speed script. If Verilator's conversion grows with the cell count,
 the att netlist, at four times the cells of spm, would take about 90 minutes
-to convert under the load of the spm run. No Verilator option (``-O0``,
-``-fno-`` passes, ``--output-split``) has been tried on a netlist of this
-size, and tmx was not run again.
+to convert under the load of the spm run. We tried Verilator's own ``-O0`` on
+the spm netlist to see whether the conversion gets shorter without its
+optimizations. It got longer. The build was stopped after 1,142 s of CPU,
+still converting with 3.8 GB in use, where the default build had finished
+converting in 987 s of CPU with 2.8 GB. No other Verilator option has been
+tried, and tmx was not run again.
