@@ -118,7 +118,9 @@ accept:
 # latch, combinational loop, undriven or multiply driven net. Each build is
 # read twice, flattened and then with the flags of the synthesis flow. The
 # second read keeps the hierarchy, and slang has failed there on code that
-# the flattened read took. A read peaks near 7.5 GB, so two run at a time.
+# the flattened read took. It also runs the part of syn/elab.ys from the hier
+# label on, which finds loops that cross module boundaries. A read peaks near
+# 7 GB, so two run at a time.
 SYN_READ := -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions
 ELAB_JOBS ?= 2
 ELAB_READS := full cut full_keep cut_keep
@@ -126,6 +128,10 @@ ELAB_FLAGS_full :=
 ELAB_FLAGS_cut := $(addprefix -G ,$(CUT_PARAMS))
 ELAB_FLAGS_full_keep := $(SYN_READ)
 ELAB_FLAGS_cut_keep := $(SYN_READ) $(addprefix -G ,$(CUT_PARAMS))
+ELAB_PART_full := :hier
+ELAB_PART_cut := :hier
+ELAB_PART_full_keep :=
+ELAB_PART_cut_keep :=
 
 .PHONY: $(addprefix elab-,$(ELAB_READS))
 
@@ -135,8 +141,8 @@ elab:
 
 $(addprefix elab-,$(ELAB_READS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang $(ELAB_FLAGS_$*) --top sn_top $(BLACKBOX) \
-	  -f $(MODEL_F) -f $(RTL_F); tee -o $(BUILD)/elab/$*.rpt script syn/elab.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --no-proc $(ELAB_FLAGS_$*) --top sn_top $(BLACKBOX) \
+	  -f $(MODEL_F) -f $(RTL_F); tee -o $(BUILD)/elab/$*.rpt script syn/elab.ys $(ELAB_PART_$*)"
 
 clean:
 	rm -rf $(BUILD)
