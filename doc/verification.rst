@@ -1732,9 +1732,105 @@ the worst paths traced back to their RTL files, and ``syn/check_report.py``
 fails on any missing or unparsed section.
 
 ``make elab`` reads both builds through slang once flattened and once with the
-flags of this flow (``--keep-hierarchy`` among them), and runs the latch, loop
-and driver checks of ``syn/elab.ys`` after each read. A frontend failure of the
-synthesis read therefore shows up in CI without a synthesis run.
+flags of this flow (``--keep-hierarchy`` among them), and runs the checks of
+``syn/elab.ys`` after each read. A frontend failure of the synthesis read
+therefore shows up in CI without a synthesis run. The reads pass
+``--no-proc``, and the script converts the processes itself without
+``opt_expr`` or ``opt_clean``, so the checks see every cell that slang
+produced. A latch cell fails the read, and ``check -assert`` then fails on a
+combinational loop, a net with two drivers or a net that is used but never
+driven. Note that the slang frontend turns an ``always_comb`` block that
+misses an assignment into a loop rather than a latch, and ``check`` reports
+it as one.
+
+``check`` copies a cell's whole port for every arc it follows, so its cost
+grows with the square of a cell's width. The tile buffers of ``sn_tmx`` and
+``sn_tmx_dot`` give muxes of 8,192 bits, and these took most of the check.
+The script therefore splits every demux into muxes and cuts every mux wider
+than 64 bits into slices with the rules of ``syn/elab_slice.v``. The slices
+keep every path and driver of the cell they replace.
+
+``check`` works within one module and does not follow a path through an
+instance, so a loop that crosses module boundaries is only seen in a flat
+netlist. The two reads that keep the hierarchy also run the script from its
+``hier`` label on. In every module it keeps only the cells on flop-free paths
+between the module's ports and the ports of its instances, flattens what is
+left and runs ``check`` again. Loops within a module were already found, and
+the undriven nets left by the deleted cells are tied off first. Without this
+step a read that keeps the hierarchy passes such a loop. With the loop
+through ``sn_rnd_pow2`` below, the first ``check`` of ``make elab-cut_keep``
+found no problem and the second reported 576 loops.
+
+The table gives the user plus system CPU and the peak resident memory of
+each read, measured with ``/usr/bin/time -v`` around ``make elab-<read>`` on
+the shared eight-core machine while other jobs kept its load between 20 and
+27. The flow before is the one without ``--no-proc``, with ``proc``,
+``opt_clean`` and a plain ``check`` on the whole netlist. Its cut read was
+timed on the same Yosys command with per-pass timing turned on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - CPU before (s)
+     - CPU now (s)
+     - Peak before (GB)
+     - Peak now (GB)
+   * - ``full``
+     - not measured
+     - 242
+     - not measured
+     - 6.9
+   * - ``cut``
+     - 699
+     - 215
+     - 7.9
+     - 6.9
+   * - ``full_keep``
+     - not measured
+     - 372
+     - not measured
+     - 5.3
+   * - ``cut_keep``
+     - not measured
+     - 343
+     - not measured
+     - 5.3
+
+In the cut read before, ``check`` took 373 s, ``opt_clean`` 175 s and the two
+``opt_expr`` runs 89 s. Now ``check`` takes about 85 s in a flat read, the
+slicing about 50 s and ``proc_dlatch`` about 40 s. The reads that keep the
+hierarchy spend about 150 s in their two runs of ``check``. The four reads
+now take 1,172 s of CPU together, against about 40 minutes in the CI run
+above.
+
+Each read was run on copies of the tree with faults planted, and every read
+failed and reported each of them. The two reads that keep the hierarchy ran
+the faults of ``sn_csr`` in one copy and the loop through ``sn_rnd_pow2`` in
+another, because a read stops at the first failed ``check``. The flat reads
+ran all five in one copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change in the copy
+     - Reported as
+   * - Latch
+     - ``sn_csr`` loses the default ``read_data = '0`` of its read mux
+     - Loops through ``read_data``
+   * - Loop in a module
+     - ``sn_csr`` ORs ``pslverr`` into ``write_error``
+     - A loop through ``write_error`` and ``pslverr``
+   * - Loop across modules
+     - ``sn_ffn`` XORs the quotient of each ``u_round64`` into its own input
+     - Loops through ``sn_rnd_pow2``
+   * - Undriven net
+     - ``pready`` in ``sn_csr`` also needs a wire ``spare_n`` that nothing drives
+     - ``spare_n`` used but not driven
+   * - Multiply driven net
+     - A wire ``err_pick`` in ``sn_csr`` gets two continuous assignments
+     - Conflicting drivers of ``err_pick``
 
 RAM mapping in the cut build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
