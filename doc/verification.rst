@@ -1777,9 +1777,9 @@ timed on the same Yosys command with per-pass timing turned on.
      - Peak before (GB)
      - Peak now (GB)
    * - ``full``
-     - not measured
+     - 580
      - 242
-     - not measured
+     - 7.6
      - 6.9
    * - ``cut``
      - 699
@@ -1792,15 +1792,16 @@ timed on the same Yosys command with per-pass timing turned on.
      - not measured
      - 5.3
    * - ``cut_keep``
-     - not measured
+     - 504
      - 343
-     - not measured
+     - 5.1
      - 5.3
 
 In the cut read before, ``check`` took 373 s, ``opt_clean`` 175 s and the two
 ``opt_expr`` runs 89 s. Now ``check`` takes about 85 s in a flat read, the
 slicing about 50 s and ``proc_dlatch`` about 40 s. The reads that keep the
-hierarchy spend about 150 s in their two runs of ``check``. The four reads
+hierarchy spend about 150 s in their two runs of ``check``, and the second
+one raises their peak a little above the flow before. The four reads
 now take 1,172 s of CPU together, against about 40 minutes in the CI run
 above.
 
