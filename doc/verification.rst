@@ -1787,9 +1787,9 @@ timed on the same Yosys command with per-pass timing turned on.
      - 7.9
      - 6.9
    * - ``full_keep``
-     - not measured
+     - 476
      - 372
-     - not measured
+     - 5.1
      - 5.3
    * - ``cut_keep``
      - 504
@@ -1802,8 +1802,7 @@ In the cut read before, ``check`` took 373 s, ``opt_clean`` 175 s and the two
 slicing about 50 s and ``proc_dlatch`` about 40 s. The reads that keep the
 hierarchy spend about 150 s in their two runs of ``check``, and the second
 one raises their peak a little above the flow before. The four reads
-now take 1,172 s of CPU together, against about 40 minutes in the CI run
-above.
+now take 1,172 s of CPU together, against 2,259 s before.
 
 Each read was run on copies of the tree with faults planted, and every read
 failed and reported each of them. The two reads that keep the hierarchy ran
