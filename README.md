@@ -141,7 +141,7 @@ Test inputs that the project writes are in
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 31 rows: 29 killed (row 32 by the top-level test `kv_spill_ffn_aw_hold_l1`), 1 proved equivalent by eqy, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
-| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale and rnd_vdiv pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other ten pieces were not laid out | `make pnr UNIT=name` |
+| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other nine pieces were not laid out | `make pnr UNIT=name` |
 
 The `make perf` figures come from one run of all seven jobs on the previous tree, whose RTL differs from this one only in the layout-only parameters of the scratchpad, rnd and nrm, the checkers and the reset of the head's best token index. The `make accept` figures are from earlier trees.
 
@@ -179,7 +179,10 @@ machine. The tmx detailed route was stopped by the machine's out-of-memory
 kill at 14.4 GB in its second iteration, with 1,125 router violations left,
 while other checks ran beside it. That was its first attempt. wld, att, ffn,
 head, head_sample, rope, rnd, nrm and spm have not been laid out
-(see Known issues).
+(see Known issues). The first head_sample run stopped in floorplan, because
+the sampler's exponent table (a 2,048 by 39 macro, 166.6 um tall) did not fit
+the 133 um core that 40% utilization gives. `syn/pnr/config.mk` now gives
+head_sample a core utilization of 20%, with which its floorplan passes.
 
 ## Known issues
 
