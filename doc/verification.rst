@@ -2025,7 +2025,7 @@ that fails one chosen target. A failure of ``make lint``, of ``make formal``
 or of ``make coverage-report`` inside the tests stage each made the run exit
 with 1 and name that stage, and the other stages ran to their end.
 
-Memory decides the layout. An elaboration read peaks near 7.5 GB, and the
+Memory decides the layout. An elaboration read peaks near 7 GB, and the
 compile jobs of the other stages can take about 8 GB between them, so the
 reads are counted after setting that aside. On a machine with 24 GB the reads
 therefore run one at a time. The mutants run after the tests rather than
@@ -2045,7 +2045,7 @@ mutants gain most from it, because the copies of one unit share all but one
 or two of its object files.
 
 ``run_top.py`` builds the full, cut and stub testbenches one at a time, the
-full one first because 280 of the 292 tests use it, and the tests of a build
+full one first because most of the 293 tests use it, and the tests of a build
 start as soon as it is built. One build at a time keeps the compile memory
 where it was. The model's C++ compiles at ``-O1`` (``OPT_FAST`` and
 ``OPT_GLOBAL``) in place of Verilator's ``-Os``, and the slow path keeps its
@@ -2115,18 +2115,54 @@ The unit builds already compile at ``-O1``. Leaving their slow path at
 ``make unit UNIT=rope COVERAGE=1 JOBS=2`` took 75 s of CPU before and 74 s
 after, so the unit flags stay as they were.
 
-The other stages were not measured again. From the earlier measurements the
-unit tests in coverage builds take about 1,700 s, the elaboration reads about
-2,400 s, ``make formal`` about 5,600 s and the mutants about 1,500 s, so
-formal and the elaboration alone come to about 130 minutes. Against the
-earlier estimate of about 265 minutes for a whole run, the faster top-level
-builds save about 10 minutes of CPU. By that estimate a run still needs about
-250 minutes, well above the aim of 160. A whole run of ``.ci/run`` was not
-timed on this tree because the machine was shared, so neither its wall time
-nor its CPU time was measured. The coverage figures of
-``make coverage-report`` were not compared with a run of ``make coverage`` on
-this tree. Both merge the data of the same build commands and seeds, but the
-check was not run.
+The coverage builds put no line counters in the testbench and memory model
+files (``dv/coverage/coverage.vlt``), because the report counts only design
+lines. On the cut build and its nine tests this took the build and the
+simulations together from 322 to 256 s of CPU, with the same cycles, and the
+line, branch and cover point figures of the CI run below are the same as
+before the change.
+
+A clean ``.ci/run`` with an empty HOME on this tree passed in 22 minutes 29 s
+of wall time and 8,510 s (142 minutes) of user plus system CPU, on the
+eight-core machine with 24 GB. A full-build ``make synth`` ran beside it the
+whole time, mostly on one core, so 16 GB were free at the start and the
+elaboration reads ran one at a time. The table gives what each stage
+reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time (min)
+     - CPU (s)
+     - Result
+   * - ``lint``
+     - 1
+     - not reported
+     - passed
+   * - ``formal``
+     - 13
+     - 3,110 for the tasks and planted rows, as the runner counts them
+     - 40 of 40 tasks, 23 of 23 planted rows caught, ``formal-sim`` and
+       ``formal-start`` passed
+   * - ``elab``
+     - 22
+     - not reported
+     - four reads passed, one at a time
+   * - ``tests``
+     - 22
+     - 2,274 for the top-level builds, cases and simulations, 1,026 for the
+       mutant rows
+     - model tests, 12 units, 293 of 293 top-level tests, coverage 97.9% of
+       3,792 lines and 96.5% of 1,851 branches with 24 of 24 cover points,
+       31 mutant rows (29 killed, 1 equivalent, 1 waived)
+
+The other 2,100 s or so of the whole went to lint, the model and unit tests,
+the elaboration reads, the coverage merge, and the divider simulation and
+start check of ``make formal``. A two-core machine was not measured. At 142 minutes of CPU it would need a little over 70 minutes if the
+stages kept both cores busy. The coverage figures of ``make coverage-report``
+were not compared with a run of ``make coverage`` on this tree. Both merge
+the data of the same build commands and seeds, but the check was not run.
 
 The runner's 900 s limit on a mutant row used to count the unit's build, and
 with the machine under a load near 20, row 3 (``cmd``) ran out of time in its

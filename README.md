@@ -126,7 +126,7 @@ Test inputs that the project writes are in
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (292 tests), with write strobes, K/V records, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses; the plain builds of `make test` ran only the new tests, the abort tests and a few scratchpad tests on this tree | `make test COVERAGE=1` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (293 tests), with write strobes, every K/V line, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
 | Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
@@ -137,8 +137,9 @@ Test inputs that the project writes are in
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, then `make coverage-report` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 40 tasks in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop) and 23 deliberate test bugs. On this tree the 15 job loop tasks, the 3 sequencer spill tasks, the abort tasks `top` and `drain` and the token check of `make formal-start` pass, and the rows `abort-4`, `abort-5`, `cmd_spill-1` and `cmd_spill-2` fail their task, each run on its own. The other 20 tasks and 19 rows passed on the previous tree and were not run again (see Known issues) | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 40 of 40 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), 23 of 23 deliberate test bugs fail their task, and the divider simulation and the start check pass. In the CI run of this tree, with 4 jobs beside the other stages, `make formal` took 13 minutes | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 31 rows: 29 killed (row 32 by the top-level test `kv_spill_ffn_aw_hold_l1`), 1 proved equivalent by eqy, 1 waived | `make mutants` |
+| Clean `.ci/run` with an empty HOME | at most 30 minutes of wall time on eight cores and 160 minutes of user plus system CPU | 22 minutes 29 s and 142 minutes (8,510 s) on eight cores with 24 GB, with a full-build synthesis sharing the machine | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +373 ps, no failing endpoint (2.69 million cells, 171 macros), from an earlier tree. It predates the RMSNorm division, the one-beat epilogue interface, the registered unit boundaries and the fetch fault fix, and was not repeated | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from the same earlier tree | `make synth SYN_BUILD=cut` |
 | Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other nine pieces were not laid out | `make pnr UNIT=name` |
@@ -198,8 +199,7 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
-| CI time | `.ci/run` now runs lint, the tests, formal and the elaboration reads side by side, and the top-level builds compile at `-O1`, which took the cut build with coverage from 490 to 264 s of CPU. No whole run was timed on this tree. Formal and the elaboration reads alone take about 130 minutes of CPU in the earlier measurements, so a run still needs about 250 minutes against the aim of 160, and a two-core machine would need about 125 minutes against CI's limit of 120. On a 24 GB machine the four reads run one at a time beside the other stages, and in series they took 38 minutes on the earlier run, past the aim of 30 minutes of wall time (`doc/verification.rst`, Continuous integration) |
-| CI runs the coverage builds only | CI does not run a plain `make test`. The memory model now draws its bus timing from a generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. The new generator gave every test with random bus timing new stimulus. All 292 tests passed with it in the coverage builds, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
+| CI runs the coverage builds only | CI does not run a plain `make test`. The memory model now draws its bus timing from a generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. The new generator gave every test with random bus timing new stimulus. All 293 tests passed with it in the coverage builds of the CI run, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It now runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows take about 25 minutes of CPU in CI, of which the two `cmd` rows take 6.6 and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | K/V record checks | The K/V lines that a job must leave follow the spill rules of the job loop in `doc/architecture.rst`. The interface specification says only that a cached step may reuse records, so an engine that met it with other spills would fail these checks. Memory is compared once, at the end of the test, so a line written twice shows only its last value. Every record of an aborted job may keep its fill, since the model cannot tell which steps completed. After a bus error only the records of the step that stopped and of later steps may, and after BAD_TOKEN or BAD_TRIT with `KV_EN` the records of layers spilled before the fault are not checked, though no test has such a job. The padding after the maxima is never checked, because the specification gives it no value. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
