@@ -2366,7 +2366,9 @@ cycle missed setup by 329 ps in OpenSTA on the synthesized netlist.
 
 The sizes below are the flow's synthesis statistics. The cut column was taken
 on earlier trees, before the RAM rule above and the changes listed under
-"Port paths", and is given for scale.
+"Port paths", and is given for scale. The layout figures of wld, tmx, att,
+head, rope and rnd come from the synth step of ``make pnr-xcheck`` on this
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -2409,9 +2411,9 @@ on earlier trees, before the RAM rule above and the changes listed under
      - 4
    * - att
      - not run
-     - ``BUILT_HEADS 2 BUILT_LANES 2``
-     - 41,773
-     - 4,730
+     - ``BUILT_HEADS 1 BUILT_LANES 4``
+     - 27,438
+     - 2,041
      - 2
    * - ffn
      - 95,330
@@ -2422,7 +2424,7 @@ on earlier trees, before the RAM rule above and the changes listed under
    * - head
      - 97,844
      - ``H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0``
-     - 34,993
+     - 35,256
      - 4,349
      - 2
    * - head_sample
@@ -2478,22 +2480,75 @@ In ``sn_dma`` the parameter keeps two of the four 32-bit words of the R
 register, the realigner and the write buffer, and in ``sn_wld`` two of the
 eight word slots of each panel line. ``sn_tmx`` builds 3 of its 64 tile rows,
 with the accumulator RAM word padded past the 4,096-bit line so that the
-accumulators stay on macros. ``sn_att`` keeps two heads of two lanes, and the
-place of a lane that is not built takes the product of a built one (lane 5
-takes lane 1 when two are built), so each score still adds 32 products
-through the product's tree. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
-copy, so both table read stages are laid out. ``sn_spm`` keeps a context of
-16 rows, one of the eight lanes of the vector regions, 32 of the 128 codes of
-a K/V line and one of the four banks of a code slice, and ``spm_kv`` is the
-same K/V bank, with eight code banks and one maxima bank. With the K/V bank
-still inside, ``sn_spm`` came to 54,943 cells, 8,053 flops and 16 macros.
+accumulators stay on macros. ``sn_att`` keeps one of its four heads with 4 of
+its 32 lanes. The place of a lane that is not built takes the product of a
+built one (lane 5 takes lane 1), so each of the eight first-level adders of
+the score sum still adds four different products. ``sn_ffn`` keeps lanes 0
+and 4 on one SIGMOID copy, so both table read stages are laid out. ``sn_spm``
+keeps a context of 16 rows, one of the eight lanes of the vector regions, 32
+of the 128 codes of a K/V line and one of the four banks of a code slice, and
+``spm_kv`` is the same K/V bank, with eight code banks and one maxima bank.
+With the K/V bank still inside, ``sn_spm`` came to 54,943 cells, 8,053 flops
+and 16 macros.
 
-Besides ``sn_att`` at 41,773 cells, no unit stays above 40,000. ``sn_rnd``
-at one lane and ``sn_nrm`` at two had 43,787 and 44,399 cells, most of it
-shared by the lanes. In ``sn_rnd`` that was the tag pipelines and FIFOs, the
-alpha table in flops and the reciprocal loop of the divider, and in
-``sn_nrm`` the 48 by 50-bit product of the RMS scale, the square root and the
-queues. Laying the divider and the scale out alone brings every piece of the
+No unit stays above 40,000 cells. ``sn_att`` had 41,773 cells at two heads
+of two lanes on an earlier tree, and the settings below were synthesized on
+this tree with the synth step of the flow (``UNIT=att``). The last two columns
+give the worst path into the first-level and second-level registers of the
+score sum (``part_q`` and ``total_q``), from OpenSTA at WC on the synthesized
+netlist. A path near 120 ps is a flop feeding a flop, which means that the
+level has folded away.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Heads
+     - Lanes
+     - Cells
+     - Flops
+     - First-level path
+     - Second-level path
+   * - 2
+     - 1
+     - 20,485
+     - 2,128
+     - 109 ps
+     - 124 ps
+   * - 1
+     - 2
+     - 17,246
+     - 1,555
+     - 1,396 ps
+     - 124 ps
+   * - 1
+     - 4
+     - 27,438
+     - 2,041
+     - 1,374 ps
+     - 124 ps
+   * - 1
+     - 9
+     - 54,635
+     - 3,546
+     - 2,007 ps
+     - 1,942 ps
+
+With one lane the four products of a first-level adder are one signal, and
+synthesis turns both levels into shifts. With two lanes a first-level adder
+has only two different products. With two or four lanes the eight
+first-level sums are equal, so the second level still folds. This was
+already the case for two heads of two lanes. The first lane of part k is lane
+4k modulo the built lanes, so the second level keeps eight different sums only
+from 9 lanes on, and one head of 9 lanes came to 54,635 cells. No setting of
+the two parameters under 40,000 cells keeps the whole score tree, and the
+layout takes one head of four lanes, the smallest setting with four different
+products in every first-level adder.
+
+``sn_rnd`` at one lane and ``sn_nrm`` at two had 43,787 and 44,399 cells,
+most of it shared by the lanes. In ``sn_rnd`` that was the tag pipelines and
+FIFOs, the alpha table in flops and the reciprocal loop of the divider, and
+in ``sn_nrm`` the 48 by 50-bit product of the RMS scale, the square root and
+the queues. Laying the divider and the scale out alone brings every piece of the
 two units under 40,000 cells without taking more lanes out. ``sn_nrm`` keeps
 two lanes so that its sum of squares keeps a real adder.
 
@@ -2501,6 +2556,8 @@ The reduced build is not the product in every path. Where lanes meet in a
 tree (the sum of squares and maxima of ``sn_nrm``, the head maximum of
 ``sn_rnd_quant``, the second adder level of the head dot with 8 of its 16
 MACs), the stages stay but the nodes fed only by removed lanes fold away.
+The second adder level of the ``sn_att`` score sum folds into a shift,
+because its eight inputs are equal.
 The wide selects shrink with the lanes as well: the 64:1 drain mux of
 ``sn_tmx``, the 16:1 select in front of the divider numerator of ``sn_att``
 and the word shift of the ``sn_dma`` realigner. In the nrm layout the first
@@ -2627,9 +2684,10 @@ answers APB without wait states, so ``prdata`` and ``pslverr`` are decoded
 from the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
 ``sn_cmd``. These pairs are listed with the time left between the APB and
 unit budgets (888 ps and 444 ps). On this tree the check was run again for
-head_sample, nrm and ffn, and none of them has a pair. Each run took 13 to
-15 s on the netlist of the X check below. Every other pair found on earlier
-trees is now registered:
+head_sample, nrm, ffn, wld, rope, head, rnd, att and tmx, and none of them
+has a pair. Each run took 8 to 15 s on the netlist of the X check below, and
+the last six peaked at 0.2 GB. Every other pair found on earlier trees is
+now registered:
 
 .. list-table::
    :header-rows: 1
@@ -2721,10 +2779,51 @@ peak memory is that of the largest single process.
      - 224 s
      - 0.4 GB
      - Pass
+   * - wld
+     - 35,714
+     - 7
+     - 88 s
+     - 0.4 GB
+     - Pass
+   * - tmx
+     - 36,438
+     - 6
+     - 126 s
+     - 0.4 GB
+     - Pass
+   * - att
+     - 27,438
+     - 8
+     - 216 s
+     - 0.4 GB
+     - Pass
+   * - head
+     - 35,256
+     - 8
+     - 181 s
+     - 0.4 GB
+     - Pass
+   * - rope
+     - 34,738
+     - 2
+     - 172 s
+     - 0.4 GB
+     - Pass
+   * - rnd
+     - 31,121
+     - 12
+     - 119 s
+     - 0.4 GB
+     - Pass
 
 The spm netlist contains ``sn_spm_arb``, which now holds the scratchpad's hold
-stage and arbiters. The other units passed on the previous tree, and rnd,
+stage and arbiters. csr, cmd and dma passed on the previous tree, and
 rnd_vdiv and nrm_scale on the tree before that move.
+
+The synth step of the flow does not depend on ``syn/pnr/config.mk``. After a
+change of a layout parameter, the unit's results, objects, logs and reports
+under ``build/pnr`` must be removed, otherwise both checks run on the old
+netlist. The att rows above were taken after that.
 
 On its first runs it failed for att, spm, head, dma, wld, rnd and nrm, and
 each finding was fixed in the RTL. In ``sn_att`` the beat count and head
