@@ -2492,11 +2492,11 @@ With the K/V bank still inside, ``sn_spm`` came to 54,943 cells, 8,053 flops
 and 16 macros.
 
 No unit stays above 40,000 cells. ``sn_att`` had 41,773 cells at two heads
-of two lanes on an earlier tree, and the settings below were synthesized on
-this tree with the synth step of the flow (``UNIT=att``). The last two columns
-give the worst path into the first-level and second-level registers of the
-score sum (``part_q`` and ``total_q``), from OpenSTA at WC on the synthesized
-netlist. A path near 120 ps is a flop feeding a flop, which means that the
+of two lanes on an earlier tree. The settings below were synthesized on this
+tree with the synth step of the flow (``UNIT=att``), and there the same two
+heads of two lanes came to 29,846 cells. The last two columns give the
+worst path into the first-level and second-level registers of the score sum
+(``part_q`` and ``total_q``), from OpenSTA at WC on the synthesized netlist. A path near 120 ps is a flop feeding a flop, which means that the
 level has folded away.
 
 .. list-table::
@@ -2513,6 +2513,12 @@ level has folded away.
      - 20,485
      - 2,128
      - 109 ps
+     - 124 ps
+   * - 2
+     - 2
+     - 29,846
+     - 2,618
+     - 1,698 ps
      - 124 ps
    * - 1
      - 2
@@ -2535,14 +2541,16 @@ level has folded away.
 
 With one lane the four products of a first-level adder are one signal, and
 synthesis turns both levels into shifts. With two lanes a first-level adder
-has only two different products. With two or four lanes the eight
-first-level sums are equal, so the second level still folds. This was
-already the case for two heads of two lanes. The first lane of part k is lane
+sees only two different products (p0 + p1 + p0 + p1), and synthesis keeps
+one adder and a shift of it. With two or four lanes the eight first-level
+sums are equal, so the second level folds. The first lane of part k is lane
 4k modulo the built lanes, so the second level keeps eight different sums only
 from 9 lanes on, and one head of 9 lanes came to 54,635 cells. No setting of
-the two parameters under 40,000 cells keeps the whole score tree, and the
-layout takes one head of four lanes, the smallest setting with four different
-products in every first-level adder.
+the two parameters under 40,000 cells keeps the whole score tree. The layout
+takes one head of four lanes, the smallest setting with four different
+products in every first-level adder. It gives up the second head, so the
+score and weight buffers are one head wide and the head select of the
+divider numerator and denominator folds away.
 
 ``sn_rnd`` at one lane and ``sn_nrm`` at two had 43,787 and 44,399 cells,
 most of it shared by the lanes. In ``sn_rnd`` that was the tag pipelines and

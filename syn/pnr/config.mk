@@ -40,8 +40,8 @@ SN_PARAMS_spm_kv = C_CAP 32 H_CAP 4 F_CAP 336
 # heads. The parameters below exist for this build only, and every path of
 # a remaining lane or row keeps its product depth.
 SN_LAYOUT_tmx = BUILT_ROWS 3
-# att keeps one head of four lanes, which brings it under 40,000 cells and
-# still gives each first-level adder of the score sum four different products
+# att keeps one head of four lanes, so that each first-level adder of the
+# score sum still adds four different products
 SN_LAYOUT_att = BUILT_HEADS 1 BUILT_LANES 4
 # The K/V bank of sn_spm is laid out alone as spm_kv, at the same context and
 # line width, and the spm layout leaves it out
