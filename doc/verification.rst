@@ -2496,8 +2496,9 @@ of two lanes on an earlier tree. The settings below were synthesized on this
 tree with the synth step of the flow (``UNIT=att``), and there the same two
 heads of two lanes came to 29,846 cells. The last two columns give the
 worst path into the first-level and second-level registers of the score sum
-(``part_q`` and ``total_q``), from OpenSTA at WC on the synthesized netlist. A path near 120 ps is a flop feeding a flop, which means that the
-level has folded away.
+(``part_q`` and ``total_q``), from OpenSTA at WC on the synthesized netlist.
+A path near 120 ps is a flop feeding a flop, which means that the level has
+folded away.
 
 .. list-table::
    :header-rows: 1
@@ -2556,9 +2557,9 @@ divider numerator and denominator folds away.
 most of it shared by the lanes. In ``sn_rnd`` that was the tag pipelines and
 FIFOs, the alpha table in flops and the reciprocal loop of the divider, and
 in ``sn_nrm`` the 48 by 50-bit product of the RMS scale, the square root and
-the queues. Laying the divider and the scale out alone brings every piece of the
-two units under 40,000 cells without taking more lanes out. ``sn_nrm`` keeps
-two lanes so that its sum of squares keeps a real adder.
+the queues. Laying the divider and the scale out alone brings every piece of
+the two units under 40,000 cells without taking more lanes out. ``sn_nrm``
+keeps two lanes so that its sum of squares keeps a real adder.
 
 The reduced build is not the product in every path. Where lanes meet in a
 tree (the sum of squares and maxima of ``sn_nrm``, the head maximum of
