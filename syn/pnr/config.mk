@@ -37,8 +37,9 @@ SN_PARAMS_spm_kv = C_CAP 32 H_CAP 4 F_CAP 336
 
 # Layout-only sizes
 # A unit past about 40,000 cells is laid out with fewer lanes, rows or
-# heads. The parameters below exist for this build only, and every path of
-# a remaining lane or row keeps its product depth.
+# heads. The parameters below exist for this build only. A built lane or row
+# keeps every pipeline stage and adder width, but where lanes meet in a tree
+# the nodes fed only by removed or equal lanes fold away in synthesis.
 SN_LAYOUT_tmx = BUILT_ROWS 3
 # att keeps one head of four lanes, so that each first-level adder of the
 # score sum still adds four different products
