@@ -2325,9 +2325,73 @@ wrapper) and the fakeram instances.
 Before the change most of the difference was the K/V code bank (32 arrays of
 64 x 32 bits, 65,536 bits), then the K/V maxima and the H buffer (5,120 bits
 each), the attention score buffer and the norm weights (4,096 bits each). The
-cut build has not been synthesized again since the change, and the per-unit
-cells and flops of ``make synth`` in both builds have not been recorded on
-this tree.
+cut build has not been synthesized again since the change, so its per-unit
+cells and flops are not recorded on this tree.
+
+``make synth`` of the full build ran on a tree whose product RTL is the same
+as this one's (only checker files differ). It met 2,220 ps at the WC corner
+with a worst setup slack of +192.3 ps and no failing endpoint, at 2,727,484
+cells and 171 macros, with no latch and no problem from the Yosys check. The
+worst path runs from the scratchpad's read word select to the address pins of
+its bank macros, in five levels. The run took 3 hours 8 minutes on the shared
+machine, mostly on one core, and peaked at 12.1 GB. The table gives its
+cells, flops and macros by unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+   * - att
+     - 1,213,372
+     - 35,095
+     - 5
+   * - tmx
+     - 434,018
+     - 19,160
+     - 20
+   * - rnd
+     - 227,571
+     - 19,513
+     - 0
+   * - spm
+     - 202,028
+     - 23,229
+     - 126
+   * - nrm
+     - 150,321
+     - 9,176
+     - 1
+   * - ffn
+     - 130,305
+     - 11,619
+     - 4
+   * - head
+     - 124,047
+     - 12,495
+     - 3
+   * - rope
+     - 103,058
+     - 6,339
+     - 4
+   * - wld
+     - 51,783
+     - 5,560
+     - 8
+   * - dma
+     - 50,288
+     - 8,777
+     - 0
+   * - cmd
+     - 37,538
+     - 5,222
+     - 0
+   * - csr
+     - 3,155
+     - 370
+     - 0
 
 Unit layout
 ~~~~~~~~~~~
