@@ -190,7 +190,7 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Item | Reason |
 | --- | --- |
 | Clock after layout | The 450 MHz figure of the whole engine is after synthesis only. The full build meets it with +192.3 ps on this tree's product RTL, and the cut build's figure comes from an earlier tree (see Measured results). After layout, csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
-| Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out yet. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att now keeps one head of four lanes (27,438 cells). Two heads of two lanes came to 29,846 cells on this tree (41,773 on an earlier one), but gave each first-level adder of a score only two different products |
+| Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out yet. A head_sample run at 20% utilization was started on this tree and has no result here. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att now keeps one head of four lanes (27,438 cells). Two heads of two lanes came to 29,846 cells on this tree (41,773 on an earlier one), but gave each first-level adder of a score only two different products |
 | Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). In att the eight first-level sums of a score are equal, so synthesis folds its second adder level into a shift. The scratchpad, rnd and nrm are split for layout: the K/V bank (`spm_kv`), the rnd vector divider (`rnd_vdiv`) and the nrm RMS scale (`nrm_scale`) are laid out alone. No layout holds a whole path across such a cut, since each side gets half the cycle at its ports (the `nrm_scale` sum and valid inputs get the delay of a flop output, as in the product), and in the nrm layout the root takes the unscaled sum. No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper now maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` of the full build ran on this tree's product RTL, and its per-unit cells and flops are in `doc/verification.rst` (Synthesis and layout). The cut build was not synthesized again, so its per-unit figures are not recorded |
 | Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Both checks keep a unit's old netlist when only `syn/pnr/config.mk` changes, so its `build/pnr` results must be removed after a change of a layout parameter. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
