@@ -199,6 +199,7 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
+| CI on two cores | The CI figures are from eight cores. A run on two cores was not measured to its end. At 142 minutes of CPU it cannot take less than 71 minutes there, and the formal stage then runs one task at a time |
 | CI runs the coverage builds only | CI does not run a plain `make test`. The memory model now draws its bus timing from a generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. The new generator gave every test with random bus timing new stimulus. All 293 tests passed with it in the coverage builds of the CI run, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It now runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows take about 25 minutes of CPU in CI, of which the two `cmd` rows take 6.6 and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
