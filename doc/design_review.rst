@@ -1,11 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements, the INT-C16 integer contract v1.1 and the plan. Each finding
-below is a failing case they could show, with the fix taken and the test or
-run that covers it. A row whose test does not exist yet says so, and the case
-stands in the known-issues list of the README until it does.
+The design, as planned before RTL work, was reviewed against the requirements
+and the INT-C16 integer contract v1.1 alone. Each finding below is a failing
+case the review could show, with the fix taken and the test or run that covers
+it.
 
 .. list-table::
    :header-rows: 1
@@ -31,8 +30,9 @@ stands in the known-issues list of the README until it does.
      - Top-level tests ``kv_aw_stall_p5`` and ``kv_aw_stall_p15`` (cached
        generation with the write channel stalled and B delayed by 300 cycles),
        ``kv_slide_c16`` across the slide, all compared with the model's full
-       recompute, and ``make unit UNIT=cmd`` for the operation order. The
-       testbench has no AWREADY-only stall, so these tests slow every channel.
+       recompute, and ``make unit UNIT=cmd`` for the operation order. These
+       two tests slow every channel. The ``kv_spill_ffn`` tests hold only the
+       write channel (``+w_bp_pct``, ``+aw_hold``) and leave reads free.
    * - 2
      - D = 512 with a row of 512 residuals at -524288 gives
        u = 2^48 + 4295 under the contract's literal 2 ΣX² + 4295. A 25-bit
@@ -93,9 +93,8 @@ stands in the known-issues list of the README until it does.
      - high
      - ``sn_ffn`` holds four SIGMOID copies, so the gate and up drain runs at
        eight values per cycle.
-     - ``make perf``, ``prefill_max_l1_t256``: 95.9% busy with one layer of
-       the maximum shape. The twelve-layer run is listed in the README until
-       it has finished.
+     - ``make perf``, ``prefill_max_t256``: the array is busy in 95.9% of
+       BitLinear cycles at the maximum shape.
    * - 8
      - Cached decode at the maximum shape. A head with one burst of room gets
        1.5 bytes per cycle, so a token takes about 2.7M cycles against a budget
@@ -127,7 +126,7 @@ stands in the known-issues list of the README until it does.
        contract's 24-iteration root. ``sn_nrm`` divides by H with a
        reciprocal multiply and correction once per row. The specification
        (section "Arithmetic") states the rule as this block's reading of the
-       contract until the model owners confirm it.
+       contract, which the model owners have not confirmed.
      - ``make unit UNIT=nrm`` and the model tests (``test_norm.py``) with
        constant rows at D = 32, 96, 128, 160 and 512, the tie at H = 16 with
        ΣX² odd and an even and an odd quotient, rows at ±full scale, the zero
@@ -138,10 +137,10 @@ stands in the known-issues list of the README until it does.
        ``norm_zero_h3`` and ``norm_rail_*`` compare every logit with the model.
    * - 11
      - Two jobs queued and the host asleep on ``irq``. The first descriptor
-       read returns DECERR. The plan only logged the error and halted the ring,
-       with no interrupt, no head advance and no defined restart, so the host
-       never wakes. A failed status write is worse, because a retry reruns a
-       job whose tokens are already in memory.
+       read returns DECERR. The first design only logged the error and halted
+       the ring, with no interrupt, no head advance and no defined restart, so
+       the host never wakes. A failed status write is worse, because a retry
+       reruns a job whose tokens are already in memory.
      - high
      - A failed descriptor read writes a status block with the AXI code and
        the slot address, raises ``ERROR`` and advances the head. A failed
