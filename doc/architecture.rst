@@ -304,8 +304,8 @@ register of its own port. While any request is held, every client ``ready``
 is low, and the held requests are granted in port order before anything new
 is taken. Regions therefore see requests in the order of their handshakes,
 and a read still sees every write taken in an earlier cycle. A stream that
-has its region to itself keeps one beat per cycle with the same three-cycle
-read latency as before. A held read answers three cycles after its grant
+has its region to itself keeps one beat per cycle at a read latency of three
+cycles. A held read answers three cycles after its grant
 instead, which is later than three cycles after its handshake. The K/V sink
 pulse still comes two cycles after the last beat is taken, because no later
 read can pass that beat while it is held. The hold registers, the arbiters

@@ -1527,8 +1527,7 @@ runs of the abort group, the read path and the sequencer use ``abc bmc3``.
 The covers of the spill guard, the sequencer, both DMA paths and the abort
 group, the bounded spill run and the sequencer proof use ``smtbmc`` with
 yices. The divider and FIFO tasks and the spill and DMA proofs use ``smtbmc``
-with bitwuzla. The job loop group is described above and was not changed
-here.
+with bitwuzla. The engines of the job loop group are given above.
 
 The table gives the user plus system CPU time of the tasks whose engine was
 compared, each run alone beside other jobs that kept the shared eight-core
@@ -1644,12 +1643,15 @@ read path rows that used the proof now run against the bounded task with
 ``abc bmc3``, where each took 4 to 6 s against 8 to 20 s before, and every
 row fails on the same property as before. ``abort-1`` and ``abort-3`` take
 27 and 26 s with ``abc bmc3``, against 48 and 30 s with yices. The other rows
-kept their task. Together the 21 rows other than ``abort-4`` took 447 s of CPU
-before, as the old runner counted it. That figure misses the engines that sby
-stopped, such as the induction of a proof whose base case failed.
+kept their task.
 
-On this tree ``make formal FORMAL_JOBS=3`` passed all 34 tasks, caught all 22
-planted bugs and passed the divider simulation in 30 minutes of wall time and
+The engines were compared on an earlier tree, before the loop proofs started
+from a simulated state, when ``make formal`` had 34 tasks and 22 planted bugs.
+There the 21 rows other than ``abort-4`` took 447 s of CPU with the old
+engines, as the old runner counted it. That figure misses the engines that sby
+stopped, such as the induction of a proof whose base case failed. On that
+tree ``make formal FORMAL_JOBS=3`` passed all 34 tasks, caught all 22 planted
+bugs and passed the divider simulation in 30 minutes of wall time and
 79 minutes of user plus system CPU (4,756 s), beside other jobs that kept the
 machine at a load near 18. Of the 4,691 s that ``run.py`` counted, the job
 loop group took 2,265 s and its planted bug ``abort-4`` 511 s, the divider
@@ -1658,7 +1660,8 @@ before these changes took 5,666 s with six jobs, and that figure lacks the
 engines that sby stopped. The three longest jobs (``div_equiv`` ``bmc_out8``,
 ``abort_loop`` ``matmul`` and ``abort-4``) take about 520 s of CPU each, so
 eight jobs on an idle machine need at least nine minutes. That run was not
-made.
+made. The ``make formal`` figures of this tree are those of its CI run
+(Continuous integration).
 
 Performance
 -----------
@@ -1674,8 +1677,8 @@ window of 256 and still reuses the cache.
 Acceptance
 ----------
 
-The customer accepts the block on the reference shape and on three synthetic
-shapes up to the maximum. ``make accept`` runs those jobs from
+Acceptance covers the reference shape and three synthetic shapes up to the
+maximum. ``make accept`` runs those jobs from
 ``dv/tests/accept_tests.txt`` on the full build, outside CI. The images are
 random and drawn by ``gen_case.py`` like those of the top-level list, and the
 scoreboard compares every logit row, token and status block with the model.
@@ -2063,13 +2066,14 @@ the first 50 tests ran the same job cycles and the same total cycles in the
 plain and the coverage builds, with the same verdicts. With ``+seed=2`` the
 two ``tb_stub`` tests ran 128 and 109 job cycles against 137 and 102 at the
 default seed, so the draws do follow ``+seed``. Note that the new generator
-gave every test with random bus timing new stimulus. All 292 tests of the
-list passed with it in the coverage builds, and the first 50 in the plain
-builds.
+gave every test with random bus timing new stimulus. All 293 tests of the
+list passed with it in the coverage builds of the CI run below, and the first
+50 in the plain builds.
 
-The table gives the user plus system CPU of the top-level runs on this tree,
-measured with ``run_top.py`` on the shared eight-core machine while other
-jobs (a layout, a synthesis run and proofs) kept its load between 10 and 27.
+The table gives the user plus system CPU of the top-level runs on an earlier
+tree, whose list held 292 tests, measured with ``run_top.py`` on the shared
+eight-core machine while other jobs (a layout, a synthesis run and proofs)
+kept its load between 10 and 27.
 CPU seconds on a machine that busy run higher than on an idle one, and wall
 times there mean little, so only CPU is given.
 
@@ -2104,8 +2108,9 @@ times there mean little, so only CPU is given.
        The earlier measurement at ``-Os`` gave 609
    * - The whole list, coverage builds
      - 1,991
-     - Cases and simulations of all 292 tests, one run of each, spread over
-       several ``run_top.py`` runs of one to three workers. All passed
+     - Cases and simulations of all 292 tests of that list, one run of each,
+       spread over several ``run_top.py`` runs of one to three workers. All
+       passed
 
 Over these 50 tests the coverage builds took about 1.6 times the CPU of the
 plain ones, which makes coverage the largest cost of the top-level run.
@@ -2159,10 +2164,12 @@ reported.
 
 The other 2,100 s or so of the whole went to lint, the model and unit tests,
 the elaboration reads, the coverage merge, and the divider simulation and
-start check of ``make formal``. A two-core machine was not measured. At 142 minutes of CPU it would need a little over 70 minutes if the
-stages kept both cores busy. The coverage figures of ``make coverage-report``
-were not compared with a run of ``make coverage`` on this tree. Both merge
-the data of the same build commands and seeds, but the check was not run.
+start check of ``make formal``. A run on two cores was not measured to its
+end. At 142 minutes of CPU it cannot take less than 71 minutes there, and the
+formal stage then runs one task at a time. The coverage figures of
+``make coverage-report`` were not compared with a run of ``make coverage`` on
+this tree. Both merge the data of the same build commands and seeds, but the
+check was not run.
 
 The runner's 900 s limit on a mutant row used to count the unit's build, and
 with the machine under a load near 20, row 3 (``cmd``) ran out of time in its
@@ -3117,7 +3124,7 @@ about 73 of its 84 minutes in ABC, mapping some 873,000 logic nodes. Its
 Verilator build was stopped by hand after 17 minutes for lack of time,
 while Verilator was still converting the design with 5.8 GB in use and had
 not yet written any C++. The tmx synth step was stopped after 71 minutes,
-18 of them in ABC on some 303,000 logic nodes, so tmx has no netlist yet.
+18 of them in ABC on some 303,000 logic nodes, so tmx has no netlist.
 
 On this tree we tried to shorten the att synth step with the flow's ABC area
 script (``ABC_AREA=1``), which runs one choice and mapping pass in place of
