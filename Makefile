@@ -108,8 +108,8 @@ top-test:
 perf:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200
 
-# Customer acceptance at the reference shape and three synthetic shapes up to
-# the maximum, outside CI (over an hour with three workers)
+# Acceptance at the reference shape and three synthetic shapes up to the
+# maximum, outside CI (about two hours with three workers)
 accept:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/accept_tests.txt --build-dir $(BUILD)/accept \
 	  --timeout 14400 -j $(JOBS)
@@ -169,7 +169,7 @@ FORMAL_SIM_JOBS ?= 2
 # Formal: every task of every dv/formal/*.sby must pass, every planted bug in
 # dv/formal/planted.tsv must make its task fail, the divider comparison also
 # runs in simulation over every 12-bit operand pair, and the start state of the
-# job loop abort proofs must not depend on the first token. The tasks and the
+# fill abort proof must not depend on the first token. The tasks and the
 # planted bugs share one pool, and the simulation builds beside it with
 # FORMAL_SIM_JOBS compile jobs.
 formal:

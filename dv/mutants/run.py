@@ -331,7 +331,7 @@ def main():
            if outcome not in GOOD and not (outcome == "survived" and row["id"] in waived)]
     build_total = sum(build_cpu for _, _, build_cpu, _ in results)
     total = sum(cpu for _, _, _, cpu in results)
-    print(f"mutants not run, their test not yet enabled: {len(skipped)}")
+    print(f"mutants not run, their test not in enabled.txt: {len(skipped)}")
     print(f"mutants waived: {len(waived_survivors)}")
     print(f"CPU of the rows: {total:.0f} s, of which builds {build_total:.0f} s")
     print(f"{killed} passed, {len(bad)} failed")

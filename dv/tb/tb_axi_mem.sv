@@ -104,7 +104,7 @@ module tb_axi_mem
     void'($value$plusargs("lat_jitter=%d", lat_jitter));
     void'($value$plusargs("r_gap_pct=%d", r_gap_pct));
     void'($value$plusargs("bp_pct=%d", bp_pct));
-    // Without +w_bp_pct the write readies draw as before, from bp_pct.
+    // Without +w_bp_pct the write readies draw from bp_pct like the others.
     w_bp_pct = bp_pct;
     void'($value$plusargs("w_bp_pct=%d", w_bp_pct));
     void'($value$plusargs("aw_hold=%d", aw_hold));
