@@ -1280,8 +1280,8 @@ checker does see the aborts of these tests.
 Results
 ~~~~~~~
 
-The results below are from runs of each group on this machine. Depths are in
-clock cycles from reset.
+The results below are from runs of each group on the shared eight-core
+machine. Depths are in clock cycles from reset.
 
 .. list-table::
    :header-rows: 1
