@@ -470,13 +470,14 @@ backpressure (``kv_aw_stall_p5``, ``kv_aw_stall_p15``, ``ref_bp``,
 ``syn_bp_lat150``, ``kv_h1``, ``kv_slide_c16`` and ``reset_write``) ran to
 the same job cycles on the testbench before and after the change.
 
-``dv/tests/run_top.py`` builds the testbench once per build (full, cut),
-generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A test
-marked ``xfail`` runs and is reported, but its failure is a known issue listed
-in the README and does not fail the run. The two ``tb_stub`` entries run the
+``dv/tests/run_top.py`` builds the testbench once per build (full, cut and
+stub), generates the cases and runs ``dv/tests/top_tests.txt`` in parallel. A
+test marked ``xfail`` runs and is reported, but its failure is a known issue
+listed in the README and does not fail the run. The three tests of the stub
+build (``tb_stub``, ``tb_stub_reset`` and ``tb_stub_commands``) run the
 testbench against a small behavioural stand-in for ``sn_top``
 (``dv/tb/tb_stub_engine.sv``). They check the testbench's own memory model,
-error injection and reset handling, not the design.
+error injection, reset handling and host commands, not the design.
 
 Interrupt races, counters and outstanding reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
