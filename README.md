@@ -11,7 +11,7 @@ clock, targeted at 450 MHz on ASAP7.
 The contract writes the RMSNorm sum for its reference width only. At every
 other width the engine scales the sum of squares to the width, as
 `doc/interface.rst` (section Arithmetic) states. That is this block's reading
-of the contract, and confirmation by the model owners is outstanding.
+of the contract, and the model owners have not confirmed it.
 
 ```
               APB4                                      AXI4 master
@@ -75,9 +75,9 @@ of the contract, and confirmation by the model owners is outstanding.
 | `dv/model/` | Python integer model of the contract and the test-case generator |
 | `dv/tb/` | Top-level testbench: AXI4 memory model, APB4 program runner, scoreboard |
 | `dv/unit/` | Unit testbenches of the hardest units |
-| `dv/formal/` | Divider equivalence proof and its simulation twin |
+| `dv/formal/` | SymbiYosys proofs and their harnesses, the deliberate test bug table, the runner, and the divider's simulation twin |
 | `dv/coverage/` | Coverage report script, cover points and exclusions |
-| `dv/tests/` | Top-level and performance test lists, runner, `cases/` for inputs written here |
+| `dv/tests/` | Top-level, performance and acceptance test lists, runner, `cases/` for inputs written here |
 | `dv/gate/` | Wrapper generator, flop cell models and test list for the top-level test on a unit netlist |
 | `dv/mutants/` | Mutant table, its draw script and runner |
 | `doc/` | Interface specification, microarchitecture, verification and design review |
@@ -103,7 +103,7 @@ make lint test elab
 | `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, the divider comparison runs in simulation over every 12-bit operand pair, and the start state of the fill abort proof must not depend on the first token |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
-| `make accept` | The customer's acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
+| `make accept` | The acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
 | `make synth` | ASAP7 synthesis of the full build through OpenROAD-flow-scripts, with each unit mapped on its own, and post-synthesis timing at the slow corner (`SYN_BUILD=cut` for the cut build; outside CI, see Known issues) |
 | `make pnr` | The stock OpenROAD flow unit by unit at the layout sizes (the cut build, with fewer lanes, rows or heads for the units past 40,000 cells, and with four blocks laid out as units of their own), from one config and one SDC in `syn/pnr`, to detailed route, then a check of routing, router DRC, taps and setup and hold slack at the WC and BC corners (`UNIT=name` runs one; outside CI) |
 | `make pnr-ports` | The synthesized unit (`UNIT=name`) timed in OpenSTA for paths from an input port to an output port, failing on any path missing from `syn/pnr/port_paths.txt` or slower than its budget (outside CI) |
@@ -192,16 +192,17 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Clock after layout | The 450 MHz figure of the whole engine is after synthesis only. The full build meets it with +192.3 ps on this tree's product RTL, and the cut build's figure comes from an earlier tree (see Measured results). After layout, csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
 | Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out yet. A head_sample run at 20% utilization was started on this tree and has no result here. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att now keeps one head of four lanes (27,438 cells). Two heads of two lanes came to 29,846 cells on this tree (41,773 on an earlier one), but gave each first-level adder of a score only two different products |
 | Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). In att the eight first-level sums of a score are equal, so synthesis folds its second adder level into a shift. The scratchpad, rnd and nrm are split for layout: the K/V bank (`spm_kv`), the rnd vector divider (`rnd_vdiv`) and the nrm RMS scale (`nrm_scale`) are laid out alone. No layout holds a whole path across such a cut, since each side gets half the cycle at its ports (the `nrm_scale` sum and valid inputs get the delay of a flop output, as in the product), and in the nrm layout the root takes the unscaled sum. No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
-| Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper now maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` of the full build ran on this tree's product RTL, and its per-unit cells and flops are in `doc/verification.rst` (Synthesis and layout). The cut build was not synthesized again, so its per-unit figures are not recorded |
+| Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` of the full build ran on this tree's product RTL, and its per-unit cells and flops are in `doc/verification.rst` (Synthesis and layout). The cut build was not synthesized again, so its per-unit figures are not recorded |
 | Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Both checks keep a unit's old netlist when only `syn/pnr/config.mk` changes, so its `build/pnr` results must be removed after a change of a layout parameter. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
-| RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and its confirmation by the model owners is outstanding |
+| RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and the model owners have not confirmed it |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
+| Coverage of case items in functions | Verilator 5.052 records no hits on case items inside functions evaluated from continuous assignments, so a few such items in `sn_wld_tbl`, `sn_spm` and `sn_ffn` count as missed although they run. They are counted as missed, not excluded |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
 | CI on two cores | The CI figures are from eight cores. A run on two cores was not measured to its end. At 142 minutes of CPU it cannot take less than 71 minutes there, and the formal stage then runs one task at a time |
-| CI runs the coverage builds only | CI does not run a plain `make test`. The memory model now draws its bus timing from a generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. The new generator gave every test with random bus timing new stimulus. All 293 tests passed with it in the coverage builds of the CI run, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
-| Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It now runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows take about 25 minutes of CPU in CI, of which the two `cmd` rows take 6.6 and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
+| CI runs the coverage builds only | CI does not run a plain `make test`. The memory model draws its bus timing from a splitmix64 generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. That generator gave every test with random bus timing new stimulus. All 293 tests passed with it in the coverage builds of the CI run, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
+| Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows took 1,026 s of CPU in the CI run of this tree. In the runs of `doc/verification.rst` (Mutants) the two `cmd` rows took 6.6 minutes and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | K/V record checks | The K/V lines that a job must leave follow the spill rules of the job loop in `doc/architecture.rst`. The interface specification says only that a cached step may reuse records, so an engine that met it with other spills would fail these checks. Memory is compared once, at the end of the test, so a line written twice shows only its last value. Every record of an aborted job may keep its fill, since the model cannot tell which steps completed. After a bus error only the records of the step that stopped and of later steps may, and after BAD_TOKEN or BAD_TRIT with `KV_EN` the records of layers spilled before the fault are not checked, though no test has such a job. The padding after the maxima is never checked, because the specification gives it no value. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
 | Spill and F store at the ports | The `kv_spill_ffn_*` tests hold the write channel off so that the FFN phase waits on a spill, but the ports cannot show how close the first F store write comes to the spill's done. They catch a missing or much shortened wait, not one a few cycles short, which rests on the sequencer proof and on `a_f_store_outside_spill`. A decode spill below D = 512 fits in the write bursts that `sn_dma` collects and cannot be held open from the bus, so the cut build never holds a decode spill open |
