@@ -2405,6 +2405,25 @@ interface port gets half the cycle on each side. ``syn/pnr/check.tcl`` and
 violation, a row without a tap cell or negative setup or hold slack at the WC
 or BC corner.
 
+The flow rebuilds a stage only when a file it lists is newer than the stage's
+result, and it does not list ``syn/pnr/config.mk``. Before its first flow call
+for a unit, each of ``make pnr``, ``make pnr-ports``, ``make pnr-xcheck`` and
+``make gate-test`` therefore runs ``syn/pnr/stamp.py``. It stamps the unit at
+its size with the flow's value of every variable that the config sets and with
+the SHA-256 of the config, the SDC, every file of ``VERILOG_FILES`` and every
+``.svh`` or ``.vh`` file in their folders or in ``VERILOG_INCLUDE_DIRS``. When
+the stamp differs from ``sn_stamp.txt`` in the unit's results folder, or that
+file is missing, the unit's results, logs, reports and objects of that size are
+removed, so every stage runs again. Other units and the other size are left
+alone. Each stamp holds the whole config and every file of ``rtl/sn_top.f``,
+so any edit of them, even a comment or a line for another unit, makes every
+unit synthesize again on its next run.
+
+The stamp does not cover a new release of the flow, of its tools or of the
+ASAP7 platform files, nor a flow variable that the config does not set and
+that is given on the make command line or in the environment. After such a
+change the unit's folders under ``build/pnr`` must still be removed by hand.
+
 A unit past about 40,000 cells in the cut build is laid out with fewer lanes,
 rows or heads. With ``SN_SIZE=layout``, the default of ``make pnr``,
 ``make pnr-ports`` and ``make pnr-xcheck``, the flow adds the parameters under
@@ -2893,10 +2912,8 @@ The spm netlist contains ``sn_spm_arb``, which now holds the scratchpad's hold
 stage and arbiters. csr, cmd and dma passed on the previous tree, and
 rnd_vdiv and nrm_scale on the tree before that move.
 
-The synth step of the flow does not depend on ``syn/pnr/config.mk``. After a
-change of a layout parameter, the unit's results, objects, logs and reports
-under ``build/pnr`` must be removed, otherwise both checks run on the old
-netlist. The att rows above were taken after that.
+The att rows above were taken on a fresh synthesis after the last change of
+its layout parameters.
 
 On its first runs it failed for att, spm, head, dma, wld, rnd and nrm, and
 each finding was fixed in the RTL. In ``sn_att`` the beat count and head

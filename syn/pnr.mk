@@ -15,6 +15,16 @@ PNR_ORFS = mkdir -p $(PNR_TMPDIR) && env TMPDIR=$(PNR_TMPDIR) TERM=xterm $(MAKE)
 PNR_REPORT = $(abspath $(PNR_DIR))/sn_$(1).rpt
 PNR_LOGS = $(abspath $(PNR_DIR))/logs/asap7/sn_$(1)/$(SN_SIZE)
 
+# Stale results
+# The flow rebuilds a stage only from file times and never sees a change of
+# config.mk or of a flow variable. stamp.py therefore compares the unit's flow
+# variables and the content of its config, SDC and RTL with the stamp kept
+# beside its results, and removes the unit's folders of this size on a change.
+PNR_STAMP_VARS := $(sort $(shell sed -nE 's/^\s*(export\s+)?([A-Za-z_][A-Za-z0-9_]*)\s*[:?+]?=.*/\2/p' syn/pnr/config.mk) \
+  DESIGN_CONFIG SDC_FILE VERILOG_FILES VERILOG_INCLUDE_DIRS RESULTS_DIR LOG_DIR REPORTS_DIR OBJECTS_DIR)
+PNR_FRESH = set -o pipefail; $(call PNR_ORFS,$(1)) $(addprefix print-,$(PNR_STAMP_VARS)) | \
+  $(PYTHON) syn/pnr/stamp.py sn_$(1) $(SN_SIZE) $(PNR_STAMP_VARS)
+
 .PHONY: pnr pnr-unit
 
 pnr:
@@ -28,6 +38,7 @@ pnr-unit:
 	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "UNIT must be one of $(PNR_UNITS)"; exit 2; }
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(call PNR_REPORT,$(UNIT))
+	@$(call PNR_FRESH,$(UNIT))
 	$(call PNR_ORFS,$(UNIT)) route
 	$(call PNR_ORFS,$(UNIT)) run RUN_SCRIPT=$(abspath syn/pnr/check.tcl) RUN_LOG_NAME_STEM=5_4_check \
 	  SN_PNR_REPORT=$(call PNR_REPORT,$(UNIT))
@@ -49,6 +60,7 @@ pnr-xcheck:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
 	@test -n "$(XCHECK_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 2; }
 	@mkdir -p $(XCHECK_DIR)
+	@$(call PNR_FRESH,$(XCHECK_UNIT))
 	$(call PNR_ORFS,$(XCHECK_UNIT)) synth
 	$(PYTHON) syn/pnr/xcheck.py $(XCHECK_NETLIST) sn_$(XCHECK_UNIT) $(XCHECK_DIR)/tb_xcheck.v
 	@$(IVERILOG) -g2012 -o $(XCHECK_DIR)/sim $(XCHECK_DIR)/tb_xcheck.v $(XCHECK_NETLIST) \
@@ -80,6 +92,7 @@ pnr-ports-unit:
 	@test -n "$(filter $(UNIT),$(PNR_UNITS))" || { echo "UNIT must be one of $(PNR_UNITS)"; exit 2; }
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(call PORTS_REPORT,$(UNIT))
+	@$(call PNR_FRESH,$(UNIT))
 	$(call PNR_ORFS,$(UNIT)) synth
 	@libs="$$($(call PNR_ORFS,$(UNIT)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
 	  test -n "$$libs" || { echo "no WC libraries from the flow"; exit 2; }; \
@@ -121,6 +134,7 @@ gate-unit:
 	@test "$(SN_SIZE)" = cut || { echo "gate-unit needs SN_SIZE=cut"; exit 2; }
 	@test -n "$(XCHECK_CELLS)" || { echo "no ASAP7 cell models under FLOW_HOME"; exit 2; }
 	@mkdir -p $(GATE_DIR)/$(GATE_UNIT)
+	@$(call PNR_FRESH,$(GATE_UNIT))
 	$(call PNR_ORFS,$(GATE_UNIT)) synth
 	@params="$$($(call PNR_ORFS,$(GATE_UNIT)) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
 	  $(PYTHON) dv/gate/wrap.py $(GATE_UNIT) $(abspath $(PNR_DIR))/results/asap7/sn_$(GATE_UNIT)/cut/1_2_yosys.v \
