@@ -193,7 +193,7 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, head_sample, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but were not laid out yet. A head_sample run at 20% utilization was started on this tree and has no result here. A layout of about 30,000 cells took up to two and a half hours on the shared machine, and only one runs at a time. att now keeps one head of four lanes (27,438 cells). Two heads of two lanes came to 29,846 cells on this tree (41,773 on an earlier one), but gave each first-level adder of a score only two different products |
 | Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). In att the eight first-level sums of a score are equal, so synthesis folds its second adder level into a shift. The scratchpad, rnd and nrm are split for layout: the K/V bank (`spm_kv`), the rnd vector divider (`rnd_vdiv`) and the nrm RMS scale (`nrm_scale`) are laid out alone. No layout holds a whole path across such a cut, since each side gets half the cycle at its ports (the `nrm_scale` sum and valid inputs get the delay of a flop output, as in the product), and in the nrm layout the root takes the unscaled sum. No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` of the full build ran on this tree's product RTL, and its per-unit cells and flops are in `doc/verification.rst` (Synthesis and layout). The cut build was not synthesized again, so its per-unit figures are not recorded |
-| Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Both checks keep a unit's old netlist when only `syn/pnr/config.mk` changes, so its `build/pnr` results must be removed after a change of a layout parameter. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
+| Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Before its first flow call each layout target stamps the unit's flow variables and the content of its config, SDC and RTL, and when the stamp changes it removes that unit's results of that size, so every stage runs again. A new release of the flow, its tools or the platform, and a flow variable that the config does not set, are not in the stamp, so after such a change the unit's `build/pnr` folders must still be removed by hand. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and the model owners have not confirmed it |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
