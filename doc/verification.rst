@@ -1066,11 +1066,12 @@ cut at the operation interfaces. Each of the six units is a free model that
 takes operations, raises ``done`` or ``fault`` only while it holds one, and is
 emptied by ``job.flush``. The two epilogue sinks answer ``last_done`` in the
 same way. The bus clients of wld, head and spm request freely while their unit
-holds an operation and are quiet from the cycle after the flush, which is what
-the real units do. Client reads are at most 8 words and client writes at most
-2 beats. Every read returns the words of a small descriptor (L 1, H 1, F 16,
-V 64, C 2) with MODE, KV_EN, P and N partly free, so token reads see those
-words too and can give a bad token. Response codes are free, so bus errors can
+holds an operation and are quiet from the cycle after the flush. The real units
+do the same, as ``abort_quiet.sby`` proves (Bus clients after a flush, below).
+Client reads are at most 8 words and client writes at most 2 beats. Every read
+returns the words of a small descriptor (L 1, H 1, F 16, V 64, C 2) with MODE,
+KV_EN, P and N partly free, so token reads see those words too and can give a
+bad token. Response codes are free, so bus errors can
 meet the abort.
 
 The AXI slave (``abort_slave.sv``) answers in order. ``READY_WAIT`` bounds the
@@ -1277,6 +1278,97 @@ must come within 1,999 cycles of the write. The 104 tests selected by
 limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
 checker does see the aborts of these tests.
 
+Bus clients after a flush
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free units of the abort harness drop their operations at the flush, so
+their bus clients can still request in the flush cycle but never after it.
+``dv/formal/abort_quiet.sby`` shows that the real clients keep the same window.
+``abort_quiet_formal.sv`` runs ``sn_wld``, ``sn_head`` and ``sn_spm`` as
+built, with the cut parameters of the spill proof (C_CAP 32, H_CAP 4, F_CAP
+336) and every input free, the flush included. The RAMs are cut points, so
+their read data is free too. From reset or a flush until a unit takes its next
+operation, none of its clients may raise ``req_valid`` or a write
+``data_valid`` (``a_wld_quiet``, ``a_head_quiet``, ``a_spm_quiet``). Because
+``sn_cmd_layer`` offers no operation from the fault on, and the fault holds
+until the next job is taken, this window covers the whole drain.
+
+The ``prove`` task passes by k-induction at depth 2. Its helper assertions
+state that the registers below are clear while a unit is quiet, and they name
+those registers, so they must follow the RTL. The ``bmc`` task runs without
+them to depth 10, and the cover task reaches a request of each of the five
+clients by step 6. The planted bug ``abort_quiet-1`` takes the flush out of
+the request reset of ``sn_head_fetch``, and the ``bmc`` task fails on
+``a_head_quiet`` at step 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Registers cleared by the flush
+   * - ``sn_wld`` read
+     - ``state`` of ``sn_wld_tbl`` and of ``sn_wld_fetch``, which request only
+       in ``S_RUN`` and in ``S_REQ_MAIN`` or ``S_REQ_UP``
+   * - ``sn_head`` read
+     - ``req_valid``, ``e8_left`` and ``g_left`` of ``sn_head_fetch``
+   * - ``sn_head`` write
+     - ``wr_req`` and ``wr_open``
+   * - ``sn_spm`` read
+     - ``request_active`` of ``sn_spm_spill``
+   * - ``sn_spm`` write
+     - ``spill_request`` and ``spill_data`` of ``sn_spm_spill``
+
+``R_DRAIN`` waits out a settle time of ``SETTLE`` = 4 cycles after the flush
+before it looks at ``rd_idle`` and ``wr_idle``. The value is a local parameter
+of ``sn_cmd_ring`` and is not derived anywhere in the RTL or these documents.
+The count starts in the flush cycle, so the ring first checks the idle flags
+in the third cycle after the flush and offers the status block in the fourth
+at the earliest. That margin would matter only for a request that reaches
+``sn_dma`` after the flush, and there is none. ``sn_dma`` drops a request
+offered in the flush cycle, no client requests after it, and from the next
+cycle on ``sn_dma`` is draining, with both idle flags and every ready low until
+the drain is done. A ring that left ``R_DRAIN`` in the flush cycle would still
+write its status block behind the drain.
+
+We tried this on a copy in which ``R_DRAIN`` waits only for the flush and an
+idle ``sn_dma``, as it already does after a fault in the fetch
+(``if (!flush_pending && dma_rd_idle && dma_wr_idle) begin``). The ``spill``
+task passed with it in 79 s of CPU time as sby counts it, and the ``drain``
+and ``top`` tasks passed in 81 and 20 s. The change is therefore not in the
+planted bug table. A harness that let the free clients request later than the
+real ones could catch it, but the failure would then come from a request the
+design never makes.
+
+To see what the settle time does cover, we ran the ``spill`` task on a scratch
+harness in which a client whose unit held an operation at the flush may still
+raise a request up to K cycles after it and hold it until it is taken. The
+limit there was age 60, so only the two drain properties could fail. The
+results are below, with sby's process time and steps counted from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Ring as built
+     - Ring without the settle time
+   * - 1
+     - PASS, 186 s
+     - FAIL, ``a_abort_status_last`` at step 77, 27 s
+   * - 2
+     - PASS, 188 s
+     - not run
+   * - 3
+     - PASS, 290 s
+     - not run
+   * - 4
+     - FAIL, ``a_abort_status_last`` at step 80, 26 s
+     - not run
+
+The settle time therefore covers requests raised up to three cycles after the
+flush. A write request raised in the fourth cycle meets the status request in
+the arbiter of ``sn_dma_wr`` and can lose to it. Whether a job that ends
+without a fault needs the settle time was not examined.
+
 Results
 ~~~~~~~
 
@@ -1411,6 +1503,13 @@ clock cycles from reset.
      - cover
      - 90, 99, 93, 148, 119 from reset, and the proof steps from the start
      - Reached in every task, in the steps given above
+   * - From reset or a flush until its unit takes an operation, no bus
+       client of ``sn_wld``, ``sn_head`` or ``sn_spm`` raises a request or a
+       write beat (``a_wld_quiet``, ``a_head_quiet``, ``a_spm_quiet``)
+     - ``abort_quiet_formal.sv`` (``prove``, ``bmc``, ``cover``)
+     - k-induction, bounded, cover
+     - induction at 2, bounded 10, cover 12
+     - PASS on all three tasks, every client request reached by step 6
 
 The planted bugs below are deliberate test bugs. Each is applied to a copy of
 the tree, never to the product.
@@ -1513,11 +1612,15 @@ the tree, never to the product.
        ``sn_dma_rd``, so the read path stays busy and the aborted job never
        completes
      - FAIL, ``a_abort_in_time`` at step 147
+   * - ``abort_quiet-1``
+     - ``abort_quiet`` ``bmc``
+     - The embedding and scale requests of ``sn_head_fetch`` survive the
+       flush, so a read request goes out after it
+     - FAIL, ``a_head_quiet`` at step 5
 
-A second bug was tried on the ``spill`` task and is not in the table, because
-the task passed with it. With no settle time in ``R_DRAIN`` the status block
-can go out as soon as ``sn_dma`` is idle. The harness units never request in
-the cycle after the flush, so nothing comes late and the proof cannot tell.
+A drain with no settle time in ``R_DRAIN`` is not in the table. No task fails
+with it, because no real client requests after the flush, so the settle time
+guards against nothing on the abort path (Bus clients after a flush, above).
 
 Engines and run time
 ~~~~~~~~~~~~~~~~~~~~
@@ -1659,6 +1762,12 @@ engines that sby stopped. The three longest jobs (``div_equiv`` ``bmc_out8``,
 ``abort_loop`` ``matmul`` and ``abort-4``) take about 520 s of CPU each, so
 eight jobs on an idle machine need at least nine minutes. That run was not
 made.
+
+``abort_quiet.sby`` and ``abort_quiet-1`` came after that run. Run on their own
+with ``run.py all --only 'abort_quiet *' 'planted abort_quiet-*' --jobs 1``,
+the ``prove``, ``bmc`` and ``cover`` tasks passed in 15, 15 and 30 s of CPU
+time, and ``abort_quiet-1`` was caught in 15 s. These tasks use the engines of
+the spill proof, and no other engine was tried on them.
 
 Performance
 -----------
