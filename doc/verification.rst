@@ -1285,9 +1285,8 @@ The free units of the abort harness drop their operations at the flush, so
 their bus clients can still request in the flush cycle but never after it.
 ``dv/formal/abort_quiet.sby`` shows that the real clients keep the same window.
 ``abort_quiet_formal.sv`` runs ``sn_wld``, ``sn_head`` and ``sn_spm`` as
-built, with the cut parameters of the spill proof (C_CAP 32, H_CAP 4, F_CAP
-336) and every input free, the flush included. The RAMs are cut points, so
-their read data is free too. From reset or a flush until a unit takes its next
+built, at the product capacities and with every input free, the flush
+included. The RAMs are cut points, so their read data is free too. From reset or a flush until a unit takes its next
 operation, none of its clients may raise ``req_valid`` or a write
 ``data_valid`` (``a_wld_quiet``, ``a_head_quiet``, ``a_spm_quiet``). Because
 ``sn_cmd_layer`` offers no operation from the fault on, and the fault holds
@@ -1764,9 +1763,9 @@ eight jobs on an idle machine need at least nine minutes. That run was not
 made.
 
 ``abort_quiet.sby`` and ``abort_quiet-1`` came after that run. Run on their own
-with ``run.py all --only 'abort_quiet *' 'planted abort_quiet-*' --jobs 1``,
-the ``prove``, ``bmc`` and ``cover`` tasks passed in 15, 15 and 30 s of CPU
-time, and ``abort_quiet-1`` was caught in 15 s. These tasks use the engines of
+with ``run.py all --only 'abort_quiet *' 'planted abort_quiet-*' --jobs 2``,
+the ``prove``, ``bmc`` and ``cover`` tasks passed in 15, 17 and 34 s of CPU
+time, and ``abort_quiet-1`` was caught in 17 s. These tasks use the engines of
 the spill proof, and no other engine was tried on them.
 
 Performance

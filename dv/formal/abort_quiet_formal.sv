@@ -2,9 +2,9 @@
 module abort_quiet_formal
   import sn_pkg::*;
 #(
-    parameter int C_CAP = 32,
-    parameter int H_CAP = 4,
-    parameter int F_CAP = 336
+    parameter int C_CAP = C_MAX,
+    parameter int H_CAP = H_MAX,
+    parameter int F_CAP = F_MAX
 ) (
     input logic clk,
     input logic rst_n,
