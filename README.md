@@ -196,7 +196,7 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Before its first flow call each layout target stamps the unit's flow variables and the content of its config, SDC and RTL, and when the stamp changes it removes that unit's results of that size, so every stage runs again. A new release of the flow, its tools or the platform, and a flow variable that the config does not set, are not in the stamp, so after such a change the unit's `build/pnr` folders must still be removed by hand. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and the model owners have not confirmed it |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
-| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes the spill task, because the harness units never request after the flush. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
+| Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes every abort task. `dv/formal/abort_quiet.sby` proves that the real bus clients of wld, head and spm, like the harness units, never request after the flush cycle, and `sn_dma` keeps both idle flags low while it drains, so the harness misses no late request. The settle time of 4 cycles is not derived from anything, and a scratch run showed that it covers requests raised up to 3 cycles after the flush. Whether a job that ends without a fault needs it was not examined. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items inside functions evaluated from continuous assignments, so a few such items in `sn_wld_tbl`, `sn_spm` and `sn_ffn` count as missed although they run. They are counted as missed, not excluded |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. The exact `BUSY` and `CNT_CYCLES` checks do not model an abort, so the abort tests leave them off, and no counter test has a failed status write on a job that otherwise ends OK. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
