@@ -100,7 +100,7 @@ make lint test elab
 | `make test COVERAGE=1` | The same tests with the same pass and fail rules, every build instrumented for line and user coverage under `build/cov`, and the data kept there |
 | `make coverage` | Every test built with line and user coverage, merged, checked against 90% of lines and branches and the cover points in `dv/coverage/cover_points.txt` (unit tests at their default seed only) |
 | `make coverage-report` | The merge and checks of `make coverage` on the data that `make test COVERAGE=1` left, with no build or run of its own. It fails when a unit or a listed top-level test expected to pass left no data |
-| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, the divider comparison runs in simulation over every 12-bit operand pair, and the start state of the fill abort proof must not depend on the first token |
+| `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress, and the bus clients of wld, head and spm kept quiet after a flush) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, the divider comparison runs in simulation over every 12-bit operand pair, and the start state of the fill abort proof must not depend on the first token |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 | `make accept` | The acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
