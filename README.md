@@ -144,7 +144,7 @@ Test inputs that the project writes are in
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from an earlier tree, before the RAM wrapper's mapping by full-build size. Not run again | `make synth SYN_BUILD=cut` |
 | Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv and spm_kv pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other nine pieces were not laid out | `make pnr UNIT=name` |
 
-The `make perf` figures come from one run of all seven jobs on this tree's RTL (35 minutes with two workers beside a layout), which gave the same cycles and bytes as the run on the previous tree. The `make accept` figures are from earlier trees.
+The `make perf` figures come from one run of all seven jobs on this tree's RTL (35 minutes with two workers beside a layout), which gave the same figures as the run on the previous tree. The `make accept` figures are from earlier trees.
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
