@@ -125,9 +125,10 @@ deltas past 1024, and makes every argmax a tie.
    * - ``clean.hex``
      - Token and logit buffers as the fault-free run leaves them
    * - ``kv_expect.hex``
-     - Every line of every K/V buffer as the job must leave it, a record
-       with its padding masked or the buffer's fill, with the spills of
-       each step as comments
+     - Every line of every K/V buffer with its record (padding masked) or
+       the buffer's fill, and whether it must hold the record (``=``), may
+       also keep the fill (``?``) or must never be written (``-``), with the
+       spills of each step as comments
 
 Three options set chosen values over the random image. ``--embed-row
 TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and ``--norm-row
@@ -391,15 +392,91 @@ A job stopped by a bus error must leave exact records for the steps it
 completed. The records of the step it stopped in and of later steps may also
 keep the fill, because the model cannot tell how far that step got. The
 model does not know which steps of an aborted job completed, so every record
-of that job may keep the fill. A job rejected with BAD_TOKEN or BAD_TRIT may have spilled
-the layers before the fault, whose records the model cannot give, so their
-lines are listed with an empty mask. No test has such a job with ``KV_EN``.
+of that job may keep the fill.
+
+BAD_TOKEN and BAD_TRIT are both found in the first step of a generation job.
+Generation reads only the last min(P, C) prompt tokens, and the job loop
+embeds every window row before layer 0 starts, so a job that ends with
+BAD_TOKEN has spilled nothing and every line of its K/V buffer is marked
+``-``. A cached decode never reads a token from memory, so a bad token cannot
+turn up in a later step. A bad trit ends the job when its panel is fetched.
+By then no later layer has started, and the faulting layer has not stored its
+K/V when the trit is in k or v. A spill of an earlier layer, or of the
+faulting layer when the trit is in q, o, gate, up or down, may have been
+handed to ``sn_dma`` before the fault. The interface specification lets a
+write that is still queued inside the engine at the fault be issued or
+dropped, so none of those records is required. After BAD_TRIT in matrix m
+of layer l, the model therefore marks the first step's records of layers 0
+to l - 1 as ``?``, adds layer l unless m is k or v, and marks every other line
+``-``. The records come from a run of the window with code 3 read as 0,
+which cannot change them, since they do not depend on the faulting matrix.
+Neither document says which of these records must reach memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fault
+     - Lines ``?``
+     - Records written
+   * - ``kv_bad_trit_l0_k``
+     - k of layer 0, reference shape, P = 9
+     - none
+     - 0 of 0
+   * - ``kv_bad_trit_l2_q``
+     - q of layer 2, P = 9
+     - layers 0 to 2
+     - 358 of 486 lines, layer 2 cut short
+   * - ``kv_bad_trit_l3_v``
+     - v of layer 3, P = 9
+     - layers 0 to 2
+     - 486 of 486
+   * - ``kv_bad_trit_l1_gate_wbp``
+     - gate of layer 1, P = 12, ``+w_bp_pct=97``
+     - layers 0 and 1
+     - 432 of 432
+   * - ``kv_bad_trit_last_down``
+     - down of layer 4, last row and column
+     - layers 0 to 4
+     - 810 of 810
+   * - ``kv_bad_trit_blocks_l1_o``
+     - o of layer 1, L=3, H=2, C=128, P = 100 (two K/V blocks)
+     - layers 0 and 1
+     - 1,800 of 1,800
+   * - ``kv_bad_trit_blocks_l1_k``
+     - k of layer 1, same shape
+     - layer 0
+     - 900 of 900
+   * - ``kv_bad_token_last``
+     - token 8 of 9, the last one read
+     - none
+     - 0 of 0
+   * - ``kv_bad_token_block1``
+     - token 90 of 100, in the second K/V block
+     - none
+     - 0 of 0
+   * - ``kv_bad_token_score_window2``
+     - scoring with ``KV_EN``, token 13 in the second window
+     - none
+     - 0 of 0
+
 The log counts the lines found as records (``kv_lines_records``), as the fill
 where the fill is required (``kv_lines_fill``), left at the fill where that
 is allowed (``kv_lines_untouched``) and listed with an empty mask
 (``kv_lines_unknown``). It also counts the record lines that equal the fill
 under their mask (``kv_lines_record_as_fill``), where a dropped write could
-not be seen.
+not be seen. No case lists a line with an empty mask any more.
+
+The memory model also checks every write beat into a K/V buffer as it is
+taken, against the same lines. A line marked ``-`` must never be written.
+Any other line may be written once between resets, and the beat must carry
+the line's record under its mask. The job loop spills each position in one
+step only, and a spill copies finished records out of the bank, so the
+specification allows no other value on the way. Without this check a line
+written twice would show only its last value. A reset clears the count,
+because the program then runs again from the start. Beats that take an
+error response are checked as well. The log gives the number of K/V beats
+checked (``kv_writes_checked``).
 
 We planted two faults in a copy of the testbench, applied to memory at the
 end of the run just before the comparison. One puts the fill back into the
@@ -443,12 +520,52 @@ record, one line left out and the whole file left out each failed the test.
 With every line marked ``?`` the test passed, as it should, because the
 engine wrote every record, and adding the flipped bit made it fail again.
 
-Every test of the top-level list that uses ``--kv``, slides or decodes
-passed, 53 in all (``run_top.py -k kv`` and the others by name). They
-compared 40,462 record lines and 24,204 lines that must keep the fill, and
-2,442 lines of aborted or failed jobs kept the fill where that is allowed. No
-record line equalled the fill under its mask and no line was listed with an
-empty mask.
+The write check and the fault rules were tried the same way, on a copy of
+the memory model and on copies of the model, none of them committed. The
+memory model copies leave memory as the engine writes it, so the comparison
+at the end passes in every row, and only the write check can fail. The model
+copies change only ``kv_expect.hex``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plant
+     - Tests
+     - Result
+   * - None (the copies as committed)
+     - ``kv_h1``, ``kv_bad_token_last``, ``kv_bad_trit_l2_q``
+     - Pass
+   * - Every K/V beat taken twice with its own value
+     - ``kv_h1``, ``kv_spill_ffn_decode_h16``
+     - Fail, 70 and 144 second writes
+   * - An intermediate value (bit 0 flipped) ahead of every K/V beat
+     - ``kv_h1``, ``kv_bad_trit_l2_q``
+     - Fail, a wrong value and a second write at every K/V beat
+   * - The status write also writes the first K/V line with its record or fill
+     - ``kv_bad_token_last``, ``kv_bad_trit_l0_k``, ``kv_bad_token_score_window2``
+     - Fail, a write to a line that no step spills
+   * - Model: no layer spills before a bad trit
+     - ``kv_bad_trit_l2_q``, ``kv_bad_trit_last_down``, ``kv_bad_trit_blocks_l1_o``,
+       ``kv_bad_trit_l1_gate_wbp``
+     - Fail, both at the first spill write and at the end
+   * - Model: the faulting layer never spills
+     - ``kv_bad_trit_l2_q``, ``kv_bad_trit_blocks_l1_o``, ``kv_bad_trit_last_down``
+     - Fail, because this engine spills some or all of the faulting layer
+       before the bad panel of q, o or down stops it
+   * - Model: records of a fault taken from the window shifted by one token
+     - ``kv_bad_trit_l2_q``, ``kv_bad_trit_blocks_l1_k``
+     - Fail
+   * - Model: one bit of a maximum of layer 0, position 0, flipped
+     - ``kv_bad_trit_l3_v``, ``kv_bad_trit_blocks_l1_o``
+     - Fail
+
+Every test of the top-level list that uses ``--kv``, slides, decodes or has
+a bad token or trit passed in the plain build, 82 in all (``run_top.py -k``
+with each name). They compared 45,554 record lines and 38,648 lines that
+must keep the fill, and 2,570 lines of aborted or failed jobs kept the fill
+where that is allowed. The memory model checked 45,555 K/V write beats, one
+of them before the reset of ``reset_write``. No record line equalled the fill
+under its mask and no line was listed with an empty mask.
 
 Reads of the K/V buffers are checked against the writes. A read burst that
 overlaps a K/V write burst whose response has not yet been taken fails the
@@ -2045,7 +2162,7 @@ mutants gain most from it, because the copies of one unit share all but one
 or two of its object files.
 
 ``run_top.py`` builds the full, cut and stub testbenches one at a time, the
-full one first because most of the 293 tests use it, and the tests of a build
+full one first because most of the tests use it, and the tests of a build
 start as soon as it is built. One build at a time keeps the compile memory
 where it was. The model's C++ compiles at ``-O1`` (``OPT_FAST`` and
 ``OPT_GLOBAL``) in place of Verilator's ``-Os``, and the slow path keeps its

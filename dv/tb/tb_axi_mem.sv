@@ -67,7 +67,15 @@ module tb_axi_mem
     int remaining;
   } fault_t;
 
+  typedef struct {
+    logic [127:0] data;
+    logic [127:0] mask;
+    bit writable;
+  } kv_rule_t;
+
   logic [127:0] lines[bit [27:0]];
+  kv_rule_t kv_rules[bit [27:0]];
+  bit kv_written[bit [27:0]];
 
   burst_t read_queue[$];
   burst_t write_queue[$];
@@ -91,6 +99,8 @@ module tb_axi_mem
   longint unsigned write_bursts = 0;
   int unsigned fault_hits = 0;
   bit random_ids = 1'b0;
+  longint unsigned kv_beats_checked = 0;
+  int unsigned kv_write_errors = 0;
 
   // The bus draws come from a generator of our own, seeded from +seed. We do
   // not use $urandom because Verilator's X randomization draws from the same
@@ -160,6 +170,37 @@ module tb_axi_mem
     end
     $fclose(fd);
     return faults.size();
+  endfunction
+
+  // K/V lines
+
+  // A line that the job loop never spills may not be written at all. Any
+  // other line is written once per job, with its record under the mask,
+  // because each position is spilled by one step only and a spill copies
+  // finished records.
+  function automatic void kv_rule(logic [31:0] address, logic [127:0] data, logic [127:0] mask,
+                                  bit writable);
+    kv_rules[address[31:4]] = '{data: data, mask: mask, writable: writable};
+  endfunction
+
+  function automatic void check_kv_write(logic [27:0] index, logic [127:0] value);
+    kv_rule_t rule;
+    string problem;
+    if (!kv_rules.exists(index)) return;
+    rule = kv_rules[index];
+    kv_beats_checked++;
+    if (!rule.writable) problem = "a line that no step spills";
+    else if (kv_written.exists(index)) problem = "a second write to the line";
+    else if (((value ^ rule.data) & rule.mask) != 0)
+      problem = {
+        $sformatf("%032h, expected %032h", swap_bytes(value), swap_bytes(rule.data)),
+        $sformatf(" under mask %032h", swap_bytes(rule.mask))
+      };
+    else problem = "";
+    kv_written[index] = 1'b1;
+    if (problem == "") return;
+    if (kv_write_errors++ < 8)
+      $display("[axi_mem] cycle %0d: K/V write to %08h: %s", cycle, {index, 4'h0}, problem);
   endfunction
 
   function automatic logic [127:0] peek(logic [31:0] address);
@@ -233,6 +274,7 @@ module tb_axi_mem
     if (!rst_n) begin
       read_queue.delete();
       write_queue.delete();
+      kv_written.delete();
       aw_waited = 0;
       b_queue.delete();
       last_read_due = 0;
@@ -301,13 +343,12 @@ module tb_axi_mem
       // write data, a burst that gets an error response is dropped
       if (wvalid && wready) begin
         bytes_written += 16;
-        burst = write_queue[0];
-        if (burst.resp == RESP_OKAY) begin
-          index  = 28'((burst.address + 16 * burst.beat) >> 4);
-          merged = peek({index, 4'h0});
-          for (int i = 0; i < 16; i++) if (wstrb[i]) merged[8*i+:8] = wdata[8*i+:8];
-          lines[index] = merged;
-        end
+        burst  = write_queue[0];
+        index  = 28'((burst.address + 16 * burst.beat) >> 4);
+        merged = peek({index, 4'h0});
+        for (int i = 0; i < 16; i++) if (wstrb[i]) merged[8*i+:8] = wdata[8*i+:8];
+        check_kv_write(index, merged);
+        if (burst.resp == RESP_OKAY) lines[index] = merged;
         write_queue[0].beat++;
         if (write_queue[0].beat == burst.beats) begin
           response.resp = burst.resp;

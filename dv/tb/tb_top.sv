@@ -1817,9 +1817,10 @@ module tb_top
   // K/V records
 
   // Every line of each K/V buffer is listed in kv_expect.hex. A line marked
-  // "=" must hold the model's bytes under its mask, either a record or the
-  // fill of a line no step writes. A line marked "?" belongs to a step that a
-  // fault or an abort may have stopped, so it may also keep its fill.
+  // "=" must hold the model's record under its mask, and one marked "-" must
+  // keep its fill. A line marked "?" belongs to a step that a fault or an
+  // abort may have stopped, so it may also keep its fill. The memory model
+  // checks every write as it happens against the same lines.
   typedef struct {
     logic [31:0]  address;
     logic [127:0] data;
@@ -1844,7 +1845,7 @@ module tb_top
       split_words(text, words);
       if (words.size() == 0 || words[0][0] == "#") continue;
       if (words.size() != 4 || words[1].len() != 32 || words[2].len() != 32 ||
-          (words[3] != "=" && words[3] != "?")) begin
+          (words[3] != "=" && words[3] != "?" && words[3] != "-")) begin
         fail($sformatf("kv_expect.hex: cannot parse '%s'", text));
         continue;
       end
@@ -1852,7 +1853,8 @@ module tb_top
       line.data = swap_bytes(hex_value(words[1]));
       line.mask = swap_bytes(hex_value(words[2]));
       line.start = memory.peek(line.address);
-      line.exact = words[3] == "=";
+      line.exact = words[3] != "?";
+      memory.kv_rule(line.address, line.data, line.mask, words[3] != "-");
       kv_lines.push_back(line);
       kv_listed[line.address[31:4]] = 1'b1;
     end
@@ -1913,6 +1915,8 @@ module tb_top
       end
     end
     if (reports > 8) fail($sformatf("%0d K/V lines differ", reports));
+    if (memory.kv_write_errors != 0)
+      fail($sformatf("%0d K/V write beats broke their line's rule", memory.kv_write_errors));
 
     // a record line that equals the fill could hide a dropped write
     $display("METRIC kv_lines_records=%0d", records);
@@ -1920,6 +1924,7 @@ module tb_top
     $display("METRIC kv_lines_untouched=%0d", untouched);
     $display("METRIC kv_lines_unknown=%0d", unknown);
     $display("METRIC kv_lines_record_as_fill=%0d", same_as_start);
+    $display("METRIC kv_writes_checked=%0d", memory.kv_beats_checked);
   endfunction
 
   // IRQ_STATUS and error log races

@@ -379,30 +379,58 @@ def _kv_record_bytes(model, window, positions):
     return records
 
 
+def _kv_fault_layers(status, L):
+    """Layers whose first-step spill may come before BAD_TOKEN or BAD_TRIT.
+
+    The first step embeds every window row before layer 0, so a bad token
+    stops the job before any spill. A bad trit stops it when its panel is
+    fetched. K and V of its own layer cannot be stored by then, but any later
+    matrix of that layer may be fetched after the layer's spill.
+    """
+    if status.code == BAD_TOKEN:
+        return range(0)
+    layer = (status.detail >> 24) & 0xF
+    matrix = (status.detail >> 16) & 0x7
+    own = matrix not in (MATRIX_INDEX["k"], MATRIX_INDEX["v"])
+    return range(min(L, layer + own))
+
+
 def _kv_lines(job, model, prompt, memory, capacity):
     """Every line of the job's K/V buffer as (address, data, mask, kind), with step comments.
 
     Kind "=" must hold the data under the mask when the job ends. Kind "?"
     may instead keep its fill, for records of steps that a fault or an abort
-    may not have reached. A line no step writes must keep its fill, and a
-    record written twice holds its last writer. Padding after the maxima is
-    masked. A record is unknown after a fault found before any step, so
-    those lines get a zero mask.
+    may not have reached. Kind "-" is a line that no step writes, which must
+    keep its fill and never see a write. Every record is written at most
+    once, since a position is spilled by one step only. Padding after the
+    maxima is masked.
     """
     d = job.descriptor
     base = job.buffers["kv"]
     size = job.sizes["kv"]
-    lines = {address: (memory.read(address, LINE), b"\xff" * LINE, "=")
+    lines = {address: (memory.read(address, LINE), b"\xff" * LINE, "-")
              for address in range(base, base + align(size, LINE), LINE)}
     notes = []
     if descriptor_faults(Descriptor.unpack(d.pack()), capacity) or d.mode == SCORING:
         return lines, notes
 
+    status = job.result.status
     clean = job.clean if job.clean is not None else job.result
-    done = len(job.result.steps) if job.result.status.code != OK else len(clean.steps)
+    done = len(job.result.steps) if status.code != OK else len(clean.steps)
     steps = clean.steps
-    if job.result.status.code in (BAD_TOKEN, BAD_TRIT) and not steps:
+    layers = range(model.shape.L)
+
+    # a bad token or trit is found in the first step, so only its spill counts
+    if status.code in (BAD_TOKEN, BAD_TRIT):
         steps = [Step(start=max(0, d.P - d.C), end=d.P)]
+        layers = _kv_fault_layers(status, model.shape.L)
+        done = 0
+        spilled = f"layers 0..{layers[-1]} may have" if layers else "no layer has"
+        notes.append(f"code {status.code} detail {status.detail:#x}: {spilled} spilled "
+                     f"the first step")
+        if not layers:
+            return lines, notes
+
     sequence = list(prompt) + [clean.tokens[d.P + k] for k in range(len(steps))
                                if d.P + k in clean.tokens]
     record = _kv_record(model.shape)
@@ -411,14 +439,12 @@ def _kv_lines(job, model, prompt, memory, capacity):
             continue
         kind = "=" if k < done else "?"
         notes.append(f"step {k} window {step.start}..{step.end - 1} writes positions "
-                     f"{positions[0]}..{positions[-1]} of every layer"
+                     f"{positions[0]}..{positions[-1]} of layers 0..{layers[-1]}"
                      + ("" if kind == "=" else ", or may not"))
-        records = {}
-        if clean.steps:
-            records = _kv_record_bytes(model, sequence[step.start:step.end], positions)
-        for layer in range(model.shape.L):
+        records = _kv_record_bytes(model, sequence[step.start:step.end], positions)
+        for layer in layers:
             for position in positions:
-                data = records.get((layer, position), b"")
+                data = records[layer, position]
                 mask = b"\xff" * len(data) + bytes(record - len(data))
                 data += bytes(record - len(data))
                 address = d.kv + (layer * d.C + position) * record
@@ -940,7 +966,8 @@ def build_case(case, out_dir):
 
     path = os.path.join(out_dir, "kv_expect.hex")
     with open(path, "w") as handle:
-        handle.write("# address data mask kind, '=' exact, '?' exact or the fill\n")
+        handle.write("# address data mask kind, '=' exact, '?' exact or the fill, "
+                     "'-' the fill and never written\n")
         for job in placed:
             if not job.sizes["kv"]:
                 continue

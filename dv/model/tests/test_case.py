@@ -1,10 +1,12 @@
 import re
 
 import numpy as np
+import pytest
 
 from sn_model.case import LINE, RING_BASE, CaseSpec, JobSpec, build_case
-from sn_model.image import REFERENCE, ImageOptions, Shape, layout
-from sn_model.jobs import OK, SAMPLED, SLOT_BYTES, Descriptor, descriptor_faults, run_job
+from sn_model.image import REFERENCE, ImageOptions, Shape, build_image, layout
+from sn_model.jobs import (BAD_TOKEN, BAD_TRIT, OK, SAMPLED, SLOT_BYTES, Descriptor,
+                           descriptor_faults, run_job)
 from sn_model.model import Trace, forward, load_model
 
 HEX_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32}$")
@@ -145,12 +147,13 @@ def test_kv_lines_cover_the_buffer(tmp_path):
     assert [job.result.status.code for job in placed] == [OK, OK]
     memory = LineMemory(tmp_path / "memory.hex")
     lines = {}
+    kinds = {}
     for text in open(tmp_path / "kv_expect.hex"):
         if text.startswith("#"):
             continue
         address, data, mask, kind = text.split()
-        assert kind == "="
         lines[int(address, 16)] = (bytes.fromhex(data), bytes.fromhex(mask))
+        kinds[int(address, 16)] = kind
     for job in placed:
         base = job.buffers["kv"]
         assert sorted(a for a in lines if base <= a < base + job.sizes["kv"]) == \
@@ -182,8 +185,67 @@ def test_kv_lines_cover_the_buffer(tmp_path):
             for offset in range(0, record, LINE):
                 assert lines[address + offset] == (expected[offset:offset + LINE],
                                                    mask[offset:offset + LINE])
+                assert kinds[address + offset] == ("=" if position < 7 else "-")
 
     # the second job starts with a full window, so it spills nothing
     second = placed[1]
     for address in range(second.buffers["kv"], second.buffers["kv"] + second.sizes["kv"], LINE):
         assert lines[address] == (memory.read(address, LINE), b"\xff" * LINE)
+        assert kinds[address] == "-"
+
+
+def _kv_expect(path):
+    lines = {}
+    for text in open(path):
+        if not text.startswith("#"):
+            address, data, mask, kind = text.split()
+            lines[int(address, 16)] = (bytes.fromhex(data), bytes.fromhex(mask), kind)
+    return lines
+
+
+@pytest.mark.parametrize("fault, spilled", [
+    ({"bad_trit": (2, 2, 3, 1)}, 2),       # v of layer 2: layers 0 and 1
+    ({"bad_trit": (1, 0, 0, 0)}, 2),       # q of layer 1: layers 0 and 1
+    ({"bad_trit": (0, 1, 0, 0)}, 0),       # k of layer 0: none
+    ({"bad_trit": (2, 6, 31, 47)}, 3),     # down of the last layer: all
+    ({"bad_token": 4}, 0),                 # found in the embed, before layer 0
+])
+def test_kv_lines_after_a_fault(tmp_path, fault, spilled):
+    shape = Shape(3, 1, 48, 68, 8, 8)
+    bad_tokens = {fault["bad_token"]: 68} if "bad_token" in fault else {}
+    case = CaseSpec(name="kv_fault", shape=shape,
+                    image=ImageOptions(seed=5, bad_trit=fault.get("bad_trit")),
+                    jobs=[JobSpec(mode="greedy", prompt_length=6, N=3, kv_en=True,
+                                  bad_tokens=bad_tokens)])
+    job = build_case(case, tmp_path)[0]
+    assert job.result.status.code == (BAD_TRIT if "bad_trit" in fault else BAD_TOKEN)
+    lines = _kv_expect(tmp_path / "kv_expect.hex")
+    memory = LineMemory(tmp_path / "memory.hex")
+
+    # records from a fault-free image over the six prompt tokens
+    image = build_image(shape, ImageOptions(seed=5))
+    prompt = np.frombuffer(memory.read(job.buffers["tokens"], 12), "<u2").tolist()
+    trace = Trace()
+    if spilled:
+        forward(load_model(image, shape), prompt, head_rows=[5], trace=trace)
+    values = {(layer, name): rows for layer, name, rows in trace.entries}
+
+    record = 80
+    for layer in range(3):
+        for position in range(8):
+            address = job.buffers["kv"] + (layer * 8 + position) * record
+            if layer < spilled and position < 6:
+                expected = b"".join([
+                    values[layer, "k_codes"][position].astype(np.int8).tobytes(),
+                    values[layer, "v_codes"][position].astype(np.int8).tobytes(),
+                    values[layer, "k_max"][position].astype("<u4").tobytes(),
+                    values[layer, "v_max"][position].astype("<u4").tobytes()]) + bytes(8)
+                mask = b"\xff" * 72 + bytes(8)
+                kind = "?"
+            else:
+                expected = memory.read(address, record)
+                mask = b"\xff" * record
+                kind = "-"
+            for offset in range(0, record, LINE):
+                assert lines[address + offset] == (expected[offset:offset + LINE],
+                                                   mask[offset:offset + LINE], kind)
