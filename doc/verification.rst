@@ -418,7 +418,7 @@ Neither document says which of these records must reach memory.
    * - Test
      - Fault
      - Lines ``?``
-     - Records written
+     - Lines written
    * - ``kv_bad_trit_l0_k``
      - k of layer 0, reference shape, P = 9
      - none
@@ -426,7 +426,7 @@ Neither document says which of these records must reach memory.
    * - ``kv_bad_trit_l2_q``
      - q of layer 2, P = 9
      - layers 0 to 2
-     - 358 of 486 lines, layer 2 cut short
+     - 358 of 486, layer 2 cut short
    * - ``kv_bad_trit_l3_v``
      - v of layer 3, P = 9
      - layers 0 to 2
@@ -465,7 +465,8 @@ where the fill is required (``kv_lines_fill``), left at the fill where that
 is allowed (``kv_lines_untouched``) and listed with an empty mask
 (``kv_lines_unknown``). It also counts the record lines that equal the fill
 under their mask (``kv_lines_record_as_fill``), where a dropped write could
-not be seen. No case lists a line with an empty mask any more.
+not be seen. The model gives every line a record or the fill, so
+``kv_lines_unknown`` is zero in every generated case.
 
 The memory model also checks every write beat into a K/V buffer as it is
 taken, against the same lines. A line marked ``-`` must never be written.
