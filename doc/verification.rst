@@ -566,7 +566,9 @@ with each name). They compared 45,554 record lines and 38,648 lines that
 must keep the fill, and 2,570 lines of aborted or failed jobs kept the fill
 where that is allowed. The memory model checked 45,555 K/V write beats, one
 of them before the reset of ``reset_write``. No record line equalled the fill
-under its mask and no line was listed with an empty mask.
+under its mask and no line was listed with an empty mask. The other 221 tests
+of the list passed in the same builds, so all 303 passed with the write check
+in place, in 11 and 10 minutes of wall time with two workers.
 
 Reads of the K/V buffers are checked against the writes. A read burst that
 overlaps a K/V write burst whose response has not yet been taken fails the
