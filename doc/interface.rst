@@ -679,8 +679,7 @@ the same job. The result is bit-identical to recomputing the window, so the
 cache changes only time and traffic. The cache never outlives a job.
 
 Within a job each line of the K/V buffer is written at most once, and only
-with its final record, so a host that reads the buffer during the job sees
-either the fill or the finished record of a line. A job that ends with
+with its final record. A job that ends with
 BAD_TOKEN writes no record. After BAD_TRIT in a matrix of layer l, no record
 of a later layer is written, nor of layer l itself when the faulting matrix is
 K or V. Records of earlier layers that were still queued inside the engine at
