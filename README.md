@@ -204,5 +204,5 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | CI runs the coverage builds only | CI does not run a plain `make test`. The memory model draws its bus timing from a splitmix64 generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. That generator gave every test with random bus timing new stimulus. All 293 tests passed with it in the coverage builds of the CI run, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows took 1,026 s of CPU in the CI run of this tree. In the runs of `doc/verification.rst` (Mutants) the two `cmd` rows took 6.6 minutes and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
-| K/V record checks | The K/V lines that a job must leave follow the spill rules of the job loop in `doc/architecture.rst`. The interface specification says only that a cached step may reuse records, so an engine that met it with other spills would fail these checks. Memory is compared once, at the end of the test, so a line written twice shows only its last value. Every record of an aborted job may keep its fill, since the model cannot tell which steps completed. After a bus error only the records of the step that stopped and of later steps may, and after BAD_TOKEN or BAD_TRIT with `KV_EN` the records of layers spilled before the fault are not checked, though no test has such a job. The padding after the maxima is never checked, because the specification gives it no value. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
+| K/V record checks | The K/V lines that a job must leave follow the spill rules of the job loop in `doc/architecture.rst`. The interface specification says that a cached step may reuse records, that each line is written at most once per job with its final record, and which records a BAD_TOKEN or BAD_TRIT job may leave, but not which rows a step spills, so an engine that met it with other spills would fail these checks. The memory model checks every K/V write as it is taken. Every record of an aborted job may keep its fill, since the model cannot tell which steps completed. After a bus error only the records of the step that stopped and of later steps may. After BAD_TRIT the records of the layers before the faulting matrix may keep their fill, because a write queued inside the engine at the fault may be dropped, so an engine that dropped every queued spill there would still pass. The write-once rule is kept by address, so it would misfire if two jobs shared a K/V buffer, which no test does. The padding after the maxima is never checked, because the specification gives it no value. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
 | Spill and F store at the ports | The `kv_spill_ffn_*` tests hold the write channel off so that the FFN phase waits on a spill, but the ports cannot show how close the first F store write comes to the spill's done. They catch a missing or much shortened wait, not one a few cycles short, which rests on the sequencer proof and on `a_f_store_outside_spill`. A decode spill below D = 512 fits in the write bursts that `sn_dma` collects and cannot be held open from the bus, so the cut build never holds a decode spill open |
