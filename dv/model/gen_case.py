@@ -137,6 +137,9 @@ def make_parser():
                         help="zero descriptors ahead of the jobs, run by a doorbell of their own")
     parser.add_argument("--data-base", type=lambda v: int(v, 0), default=DATA_BASE,
                         help="4 KiB aligned address of the first buffer")
+    parser.add_argument("--chain", action="store_true",
+                        help="each job after the first reads the whole sequence of the one "
+                             "before it and writes its logits over those of job 0")
     return parser
 
 
@@ -166,7 +169,8 @@ def main():
         axi_error_on=args.axi_error_on, axi_error_at=args.axi_error_at,
         abort_after=args.abort_after, abort_on=args.abort_on,
         abort_wait=args.abort_wait, image_at_edge=args.image_at_edge,
-        ring_base=args.ring_base, data_base=args.data_base, skip_slots=args.skip_slots)
+        ring_base=args.ring_base, data_base=args.data_base, skip_slots=args.skip_slots,
+        chain=args.chain)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

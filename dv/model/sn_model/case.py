@@ -95,6 +95,7 @@ class CaseSpec:
     ring_base: int = RING_BASE
     data_base: int = DATA_BASE      # first buffer, the image unless it sits at an edge
     skip_slots: int = 0             # zero descriptors ahead of the jobs, run first
+    chain: bool = False             # later jobs extend the sequence of job 0 in its buffers
 
 
 class Memory:
@@ -191,20 +192,34 @@ def _kv_record(shape):
 def _place(case, memory, allocator, image_base):
     placed = []
     shape = case.shape
+    if case.chain and any(spec.mode == "score" or spec.kv_en for spec in case.jobs):
+        raise ValueError("a chain holds generation jobs without the K/V cache")
     for index, spec in enumerate(case.jobs):
         mode = MODE_NAMES[spec.mode]
         C = spec.C or shape.C
-        prompt = _prompt(spec, shape, case.image.seed, index)
-        P = len(prompt)
         N = spec.N if mode != SCORING else 0
-        rows = N if mode != SCORING else max(P - 1, 0)
+        if case.chain and index:
+            # the sequence job 0 starts, grown by every job before this one
+            first, previous = placed[0], placed[-1].descriptor
+            P = previous.P + previous.N
+            rows = N
+            token_bytes = 2 * (P + N)
+            logit_bytes = 4 * shape.V * rows
+            tokens, logits = first.buffers["tokens"], first.buffers["logits"]
+            room = token_bytes
+            if token_bytes > first.sizes["room"] or logit_bytes > first.sizes["logits"]:
+                raise ValueError("a chained job outgrows the buffers of job 0")
+        else:
+            prompt = _prompt(spec, shape, case.image.seed, index)
+            P = len(prompt)
+            rows = N if mode != SCORING else max(P - 1, 0)
+            token_bytes = 2 * (P + N)
+            room = 2 * (P + sum(other.N for other in case.jobs)) if case.chain else token_bytes
+            tokens = allocator.take(room + LINE, TOKEN_FILL)
+            memory.write(tokens, b"".join(int(t).to_bytes(2, "little") for t in prompt))
 
-        token_bytes = 2 * (P + N)
-        tokens = allocator.take(token_bytes + LINE, TOKEN_FILL)
-        memory.write(tokens, b"".join(int(t).to_bytes(2, "little") for t in prompt))
-
-        logit_bytes = 4 * shape.V * rows
-        logits = allocator.take(logit_bytes, LOGIT_FILL)
+            logit_bytes = 4 * shape.V * rows
+            logits = allocator.take(logit_bytes, LOGIT_FILL)
 
         kv_bytes = shape.L * C * _kv_record(shape) if spec.kv_en else 0
         kv = allocator.take(kv_bytes, KV_FILL) if kv_bytes else allocator.take(0, GUARD_FILL)
@@ -222,7 +237,8 @@ def _place(case, memory, allocator, image_base):
             spec=spec, descriptor=descriptor, slot=case.skip_slots + index,
             buffers={"tokens": tokens, "logits": logits, "kv": kv, "rand": rand},
             sizes={"prompt": P, "tokens": token_bytes, "logits": logit_bytes,
-                   "kv": kv_bytes, "rand": rand_bytes}))
+                   "kv": kv_bytes, "rand": rand_bytes,
+                   "room": room}))
     return placed
 
 
@@ -248,7 +264,9 @@ def _store_words(memory, job, words):
         memory.write(job.buffers["rand"], b"".join(w.to_bytes(4, "little") for w in words[:count]))
 
 
-def _run(job, memory, image, model, capacity, trace_steps):
+def _run(job, memory, image, model, capacity, trace_steps, source=None):
+    """Run one job. Its tokens come from source, the memory as earlier jobs left it."""
+    source = memory if source is None else source
     d = Descriptor.unpack(job.descriptor.pack())
     sequence = []
     if not descriptor_faults(d, capacity):
@@ -256,7 +274,7 @@ def _run(job, memory, image, model, capacity, trace_steps):
             raise ValueError("a valid descriptor must read only its own token buffer")
         if d.mode == SAMPLED and job.sizes["rand"] < 4 * d.N:
             raise ValueError("a sampled job needs its own random words")
-        raw = memory.read(d.tokens, 2 * d.P)
+        raw = source.read(d.tokens, 2 * d.P)
         sequence = [int(t) for t in np.frombuffer(raw, dtype="<u2")]
 
     words = None
@@ -856,6 +874,8 @@ def build_case(case, out_dir):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
     if aborted and case.axi_error:
         raise ValueError("an abort and a bus error do not go in one case")
+    if case.chain and (aborted or case.axi_error or case.skip_slots):
+        raise ValueError("a chain runs without faults, aborts or skipped slots")
 
     memory = Memory()
     if case.ring_base % SLOT_BYTES or case.data_base % PAGE:
@@ -884,8 +904,13 @@ def build_case(case, out_dir):
         slot = case.ring_base + SLOT_BYTES * job.slot
         memory.write(slot, job.descriptor.pack(case.unused_bits))
         memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
-        job.result = _run(job, memory, image, model, case.capacity, case.trace_steps)
+
+    # jobs run in ring order, each on the memory the ones before it left
+    running = memory.copy()
+    for job in placed:
+        job.result = _run(job, memory, image, model, case.capacity, case.trace_steps, running)
         job.clean = job.result
+        _apply(job, running)
 
     if case.axi_error:
         errors += _inject_axi_error(case, placed, image_base, shape)

@@ -136,6 +136,31 @@ def test_skipped_slots(tmp_path):
     assert "R 01C 00000004 0000FFFF" in program
 
 
+def test_chain_reads_the_sequence_before(tmp_path):
+    jobs = [JobSpec(mode="greedy", prompt_length=4, N=3),
+            JobSpec(mode="sampled", prompt_length=4, N=3, prompt_index=1),
+            JobSpec(mode="greedy", prompt_length=4, N=3, prompt_index=2)]
+    case = CaseSpec(name="chain", shape=Shape(2, 1, 48, 68, 8, 8), jobs=jobs, chain=True,
+                    image=ImageOptions(seed=324))
+    placed = build_case(case, tmp_path)
+    assert [job.result.status.code for job in placed] == [OK, OK, OK]
+    assert [job.descriptor.P for job in placed] == [4, 7, 10]
+    assert len({job.buffers["tokens"] for job in placed}) == 1
+    assert len({job.buffers["logits"] for job in placed}) == 1
+
+    # the slots run again from memory.hex alone, in ring order
+    memory = LineMemory(tmp_path / "memory.hex")
+    replay(memory, len(jobs))
+    with open(tmp_path / "expect.hex") as handle:
+        lines = [text.split() for text in handle]
+    for address, data, _ in lines:
+        assert memory.read(int(address, 16), LINE).hex().upper() == data
+    last = placed[-1]
+    rows = 4 * last.descriptor.V * 3
+    assert memory.read(last.buffers["logits"], rows) == b"".join(
+        np.asarray(last.result.logits[row], dtype="<i4").tobytes() for row in range(3))
+
+
 
 def test_kv_lines_cover_the_buffer(tmp_path):
     shape = Shape(2, 1, 48, 68, 8, 8)
