@@ -237,13 +237,14 @@ Register access rules
 - Clearing ``ENABLE`` while a job runs lets that job finish. No further
   descriptor is fetched until ``ENABLE`` is set again.
 - ``ABORT`` while a job runs ends it with code ABORTED and clears ``ENABLE``.
-  ``ABORT`` while idle only clears ``ENABLE``. When the ``ABORT`` write has
-  its access cycle in cycle t, ``BUSY`` reads 0 from cycle t + 2,000 at the
-  latest, with the status block written and the completion taken as below.
-  This bound holds for a memory that returns the first beat of each read
-  burst and each write response within 150 cycles of the request, sends the
-  other beats of a burst back to back and holds neither ``awready`` nor
-  ``wready`` low.
+  ``ABORT`` while idle only clears ``ENABLE``. The cycle in which a slot is
+  taken and the cycles after a job's status write count as given in Where
+  requests meet. When the ``ABORT`` write has its access cycle in cycle t,
+  ``BUSY`` reads 0 from cycle t + 2,000 at the latest, with the status block
+  written and the completion taken as below. This bound holds for a memory
+  that returns the first beat of each read burst and each write response
+  within 150 cycles of the request, sends the other beats of a burst back to
+  back and holds neither ``awready`` nor ``wready`` low.
 
 Completion
 ~~~~~~~~~~
@@ -813,32 +814,191 @@ scratchpad or table contents from before a job wrote them.
 Where requests meet
 -------------------
 
+The rules in this section belong to the specification and bind every
+implementation, whatever its internal order of events. Every APB write takes
+effect at the end of its access cycle, and the engine acts in each cycle on
+the register values of that cycle. Most of the outcomes below follow from
+those two rules and from the Completion and Counters sections. Where a rule
+leaves the order free, a driver must not depend on it and a test must accept
+every outcome the rule lists.
+
+Registers while a job runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
 
-   * - Case
+   * - Requests
      - Outcome
    * - Doorbell written while a job runs
-     - Accepted. The new tail is seen when the job ends
-   * - ``RING_BASE`` or ``RING_SIZE`` written while enabled or busy
+     - Accepted. The engine compares head and tail again when the job ends
+   * - Doorbell written back while a job runs, to a slot between the head and
+       the old tail
+     - The slots from the new tail up to the old tail are withdrawn and never
+       taken. The running job is not affected
+   * - Doorbell written while a job runs, to the value of ``RING_HEAD``
+     - Accepted. Because the head advances when the job ends, this posts
+       every slot of the ring but the one of the running job, RING_SIZE - 1
+       in all. For example, with slot 0 running in a ring of 3, a tail of 0
+       runs slots 1 and 2 next
+   * - Doorbell not below ``RING_SIZE`` while a job runs
      - Ignored, PSLVERR
+   * - ``RING_BASE`` or ``RING_SIZE`` written while enabled or busy
+     - Ignored, PSLVERR, also after ``ENABLE`` has been cleared while a job
+       still runs
+   * - Write to a read-only register while a job runs
+     - Ignored without error
+   * - ``ENABLE`` cleared while a job runs
+     - The job runs to its end and no further slot is taken until ``ENABLE``
+       is set again. Cleared and set again, the ring goes on
+   * - ``CNT_CLEAR`` while a job runs
+     - Every counter restarts from zero at the end of the access cycle and
+       counts on. What the counters would have added at that edge is lost.
+       ``ENABLE`` takes bit 0 of the same write
+   * - Counter read while it counts
+     - The read returns the count as it stood at the start of its access
+       cycle, without the events of that cycle. The two words are read
+       separately, so the high word may already hold a carry that the low
+       word read earlier did not
+   * - ``STATUS`` or ``RING_HEAD`` read in the cycle a job completes or a
+       slot is taken
+     - The value of the access cycle. ``BUSY``, ``PENDING``, ``RING_HEAD``
+       and ``IRQ_STATUS`` all change on the same edge
+   * - Any register read
+     - No read has a side effect. A value stays until the engine or a write
+       changes it
+   * - Write with a strobe clear
+     - Ignored with PSLVERR. No register changes, and an ``ABORT`` in it has
+       no effect
+
+Writes against the engine's own updates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``IRQ_STATUS`` write-1-to-clear in the last ``BUSY`` cycle of the job
+       that sets the bit
+     - The new bit stays set. The same write one cycle later clears it
+   * - ``IRQ_STATUS`` write that clears one bit in the cycle the engine sets
+       the other
+     - The written bit is cleared and the other is set. A write clears only
+       the bits written as 1
+   * - Clear of the error log in the last ``BUSY`` cycle of a job that fails
+     - The new error is recorded. The same write one cycle later empties the
+       log
+   * - Error while the log is full
+     - The log keeps the first error. ``IRQ_STATUS.ERROR`` is set as usual
+   * - ``IRQ_ENABLE`` written in the cycle a job completes
+     - ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` in every cycle, with each
+       register taking its new value from the cycle after its own edge
+   * - Two errors in one job
+     - The first detected sets the code and the detail. Later ones are
+       ignored. A failed status write after a job error records the job's own
+       code with ``RING_ERR`` set
+
+ABORT
+~~~~~
+
+``ABORT`` acts on the job that is running or being taken in its access
+cycle. A job is being taken in the cycle in which ``BUSY`` reads 0 and the
+engine finds ``ENABLE`` at 1 and head and tail apart, so a job taken in the
+access cycle of an ``ABORT`` ends with ABORTED within the bound of the
+register access rules. Once a job's status write has been issued on AW, its
+outcome is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
    * - ``ABORT`` while idle
      - ``ENABLE`` cleared, nothing else
-   * - ``ABORT`` in the same cycle as a job's own end
-     - The job ends with whichever was first detected. The status block shows
-       exactly one code
+   * - ``ABORT`` and ``ENABLE`` in one write
+     - ``ABORT`` wins and ``ENABLE`` reads 0
+   * - ``ABORT`` while ``ENABLE`` is 0 and a job runs
+     - The job ends with ABORTED
+   * - ``ABORT`` while slots are pending
+     - The running job ends with ABORTED and the head advances past it. The
+       pending slots wait for ``ENABLE``
    * - ``ABORT`` while the descriptor is read
      - The rest of the descriptor read is dropped and the descriptor is not
        checked. The status block in the slot holds ABORTED with ``GENERATED``,
        ``SCORED`` and ``DETAIL`` zero, ``RING_ERR`` stays clear, and the head
        advances as after any job
-   * - ``ENABLE`` cleared and set again while a job runs
-     - The job runs on and the ring continues
-   * - ``IRQ_STATUS`` write-1-to-clear in the last ``BUSY`` cycle of the job
-       that sets a bit
-     - The bit stays set
-   * - Reset during traffic
-     - Everything returns to its reset state. Bursts in flight are dropped, so
-       the memory model must be reset as well
-   * - Two errors in one job
-     - The first detected sets the code. Later ones are ignored
+   * - ``ABORT`` again while an aborted job drains
+     - No further effect. The job ends once, with ABORTED
+   * - ``ABORT`` that meets the job's own end, from the issue of its last
+       data write to the issue of its status write, or a fault found in the
+       access cycle of the ``ABORT``
+     - The order is free. The status block holds either ABORTED or the job's
+       own code, and ``IRQ_STATUS`` and the error log agree with the status
+       block
+   * - ``ABORT`` after the job's status write has been issued on AW, up to
+       and including its last ``BUSY`` cycle
+     - The job keeps the code of its status block. ``ENABLE`` is cleared, so
+       the next slot is not taken
+   * - ``ABORT`` in the first cycle after a job
+     - ``ENABLE`` cleared, and the next slot is not taken
+   * - ``ABORT`` in the cycle the engine takes the next slot, the second
+       cycle after a job
+     - The job taken ends with ABORTED and the head advances past it
+
+Memory shared between requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Jobs take effect one at a time in ring order. Every write of a job,
+including its status block, has received its response before the next
+descriptor is read, so a job sees memory as the jobs before it left it.
+Within a job the engine reads the descriptor once, at the start. It reads
+a byte that the same job wrote only after the write of that byte has
+received its response, so the result does not depend on the order in which
+the memory serves reads and writes. This covers the K/V records and any read
+of a generated token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two jobs of the ring write the same bytes (logits, tokens or K/V
+       records)
+     - The later job's values remain
+   * - A job reads bytes that an earlier job wrote, for example a prompt that
+       holds the whole sequence of the job before
+     - The job reads them as the earlier job wrote them
+   * - K/V record read back by the job that wrote it
+     - Read only after its write has received its response
+   * - A job whose written bytes (logit rows, tokens from index P, K/V
+       records, status block) overlap bytes it reads (descriptor, image,
+       prompt tokens, random words) or each other
+     - Not allowed. The values written, the code, ``GENERATED`` and ``SCORED``
+       are not specified. The job still ends with one status block in its
+       slot, writes nothing outside its buffers and its status block, and the
+       next job runs as usual
+   * - Host or another master writing a buffer of the running job
+     - Not allowed, with the same outcome as an overlap
+
+Reset
+~~~~~
+
+The block has one clock and one reset, and there is no soft reset.
+``ABORT`` stops a job and ``CNT_CLEAR`` clears the counters, but neither
+resets anything else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``rst_n`` during traffic
+     - Everything returns to its reset state. Bursts in flight are dropped,
+       so the memory model must be reset as well
+   * - APB access held inside reset or with its setup phase before it
+     - Never completes and has no effect
+   * - APB access in the first cycle after reset
+     - Completes normally
+   * - ``rst_n`` while an aborted job drains or its status write is in flight
+     - The same as any reset. No completion is taken
