@@ -199,6 +199,16 @@ space and every buffer above 2 GiB. ``--container-junk`` sets random bits above
 the field of every container in the image (alpha, g, cos, sin, EXP and
 SIGMOID), which the engine must ignore.
 
+``--chain`` makes the jobs of a ring share the token and logits buffers of
+job 0. Job i takes P from the P + N of job i - 1, so its prompt is the whole
+sequence that job left, and the model runs each job on the memory that the
+jobs before it wrote. The model's tests replay such a ring from
+``memory.hex`` alone, slot by slot, and compare the result with
+``expect.hex``. The option holds only generation jobs without the cache and
+without faults, and its overlapping buffers would confuse the scoreboard's
+count of tokens and rows per job, so ``meet_chain`` runs it as a hand-written
+case without ``results.txt``.
+
 Cases that need a host program written by hand are kept in
 ``dv/tests/cases``. Where such a case also needs a model image, its folder
 holds the program and a ``model.txt`` with the ``gen_case.py`` arguments, and
@@ -286,13 +296,13 @@ back R beats at random, so the later beats of a burst come after more than
    * - ``abort_on_weight_bp``
      - ``weight.1.down:8``
      - ``+bp_pct=30 +r_gap_pct=20 +b_delay=20``
-     - 11, 0
-     - 431
+     - 10, 0
+     - 390
    * - ``abort_on_weight_gaps``
      - ``weight.3.up:6``
      - ``+bp_pct=30 +r_gap_pct=30 +b_delay=20``
      - 16, 0
-     - 353
+     - 340
    * - ``abort_on_attention``
      - ``attention.1:1:3000``
      -
@@ -302,7 +312,7 @@ back R beats at random, so the later beats of a burst come after more than
      - ``attention.0:1:3000``
      - ``+bp_pct=30 +b_delay=20``
      - 0, 0
-     - 22
+     - 20
    * - ``abort_on_kv_spill``
      - ``kv-spill:3``
      -
@@ -311,13 +321,13 @@ back R beats at random, so the later beats of a burst come after more than
    * - ``abort_on_kv_spill_bp``
      - ``kv-spill:3``
      - ``+bp_pct=50 +b_delay=150``
-     - 14, 4
-     - 425
+     - 16, 4
+     - 482
    * - ``abort_on_kv_spill_gaps``
      - ``kv-spill:3``
      - ``+bp_pct=50 +r_gap_pct=30 +b_delay=150``
      - 16, 4
-     - 503
+     - 536
    * - ``abort_on_kv_fill``
      - ``kv-fill:2`` (in the first cached decode step)
      -
@@ -327,7 +337,7 @@ back R beats at random, so the later beats of a burst come after more than
      - ``kv-fill:4``
      - ``+bp_pct=30 +r_gap_pct=20 +b_delay=20``
      - 5, 0
-     - 223
+     - 241
    * - ``abort_on_logits``
      - ``logits:10`` (V = 4096)
      -
@@ -337,11 +347,11 @@ back R beats at random, so the later beats of a burst come after more than
      - ``logits:20``
      - ``+bp_pct=50 +b_delay=150``
      - 7, 1
-     - 287
+     - 262
 
-The 104 tests that ``run_top.py -k abort`` selects passed, and 103 of them
+The 106 tests that ``run_top.py -k abort`` selects passed, and 105 of them
 measured an abort. ``audit_reset_abort_drain`` resets the engine before its
-abort completes. The largest time was 503 cycles, in
+abort completes. The largest time was 536 cycles, in
 ``abort_on_kv_spill_gaps``, where 16 reads and 4 writes were open and R beats
 were held back past the 150 cycles of latency. The largest of the tests with
 fixed abort times was 175 cycles, in ``abort_head``. We ran seven of these
@@ -596,6 +606,170 @@ jobs by ``CNT_CYCLES`` (82,408 against 82,410 in ``cnt_ring_modes``).
 The high words of the counters stay zero in these tests, since none gets
 near 2^32 cycles or bytes, so bits 47:32 are only seen at zero. ``score_p65535`` reaches neither the last window nor a row index
 above 7, because scoring all 65,534 rows would take millions of cycles.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Section Where requests meet of the interface specification gives the outcome
+of every place where two requests meet on a register, a slot or a buffer.
+The table below names the test of each rule, and the ``meet_`` tests cover
+the rules that no other test reached. The 37 tests that the table names
+passed at seed 1 (``run_top.py -k NAME``), and so did ``kv_aw_stall_p15`` and
+``kv_slide_c16`` for the K/V row.
+
+``meet_abort_at_end`` runs ten rounds, each on its own pair of slots after a
+``RESET``. A round posts two jobs, waits for the status write of the first on
+AW (``WAIT_AW``) and writes ``ABORT`` 0 to 9 cycles later. Whatever the cycle,
+the first job must keep code OK in its status block and in ``IRQ_STATUS``,
+``ENABLE`` must read 0, the head must be 1 or 2, and ``BUSY`` must read 0
+2,000 cycles after the write. The second job is long enough that it would
+still be busy then had it run to its end. Its status block, tokens and logits
+are masked in ``expect_patch.hex``, because whether it was taken depends on
+the cycle. In the seed 1 run the status write response came 4 cycles after the
+AW handshake, and the ``ABORT`` writes fell 2 to 11 cycles after it. Rounds 0
+to 4 fell on or before the job's last ``BUSY`` cycle, round 5 in the first
+idle cycle after it, where the second job was not taken, and round 6 in the
+cycle that took the second job, which ended with ABORTED 15 cycles later. In
+rounds 7 to 9 the second job was running. A copy of the case that reads
+``STATUS`` 10 cycles after each ``ABORT`` in place of 2,000 fails in round 6,
+so the check sees a job taken in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Rule in ``interface.rst``
+     - Test
+   * - Doorbell while a job runs
+     - Registers while a job runs
+     - ``ring_doorbell_each``, ``cnt_ring_modes``
+   * - Doorbell written back over posted slots
+     - Registers while a job runs
+     - ``meet_tail_withdraw``
+   * - Doorbell written to the head while a job runs
+     - Registers while a job runs
+     - ``meet_tail_at_head``
+   * - Doorbell not below ``RING_SIZE`` while a job runs
+     - Register access rules
+     - ``audit_enable_toggle``, ``reg_rules_job``
+   * - ``RING_BASE`` or ``RING_SIZE`` while enabled or busy
+     - Register access rules
+     - ``reg_rules_job``, ``audit_enable_off_mid_job``
+   * - Read-only register written while enabled or while a job runs
+     - Register map
+     - ``reg_rules_job``, ``meet_tail_withdraw``
+   * - ``ENABLE`` cleared, or cleared and set, while a job runs
+     - Register access rules
+     - ``audit_enable_off_mid_job``, ``audit_enable_toggle``
+   * - Doorbell against the engine's check after a job
+     - Register access rules
+     - ``cnt_ring_modes``, ``irq_race_done`` (``+cycle_check``)
+   * - ``CNT_CLEAR`` while a job runs
+     - Counters
+     - ``meet_cnt_clear_busy`` (``+cycle_check``)
+   * - Counter read while it counts
+     - Registers while a job runs
+     - None
+   * - ``STATUS`` or ``RING_HEAD`` read as a job completes
+     - Completion
+     - Every ``+cycle_check`` test
+   * - Repeated reads, no side effect
+     - Registers while a job runs
+     - ``audit_status_write_ok``, ``audit_irq_mask``
+   * - Write with a strobe clear, with ``ABORT`` in it
+     - Ports
+     - ``audit_pstrb_ignored``
+   * - ``IRQ_STATUS`` cleared as the job sets its bit
+     - Completion
+     - ``irq_race_done``, ``irq_race_error``
+   * - ``IRQ_STATUS`` cleared for one bit as the engine sets the other
+     - Writes against the engine's own updates
+     - None
+   * - Error log cleared as a new error arrives
+     - Completion
+     - ``err_log_race``
+   * - Error while the log is full
+     - Writes against the engine's own updates
+     - ``audit_err_log_full_status``, ``audit_err_log_full_desc``
+   * - ``IRQ_ENABLE`` written as a job completes
+     - Completion
+     - None on that edge. ``irq`` is compared in every cycle under
+       ``+cycle_check``
+   * - Two errors in one job
+     - Writes against the engine's own updates
+     - ``audit_bad_token_two``, ``audit_status_fail_detail``
+   * - ``ABORT`` while idle
+     - ABORT
+     - ``audit_apb_regs``
+   * - ``ABORT`` and ``ENABLE`` in one write
+     - ABORT
+     - ``audit_abort_with_enable``
+   * - ``ABORT`` with ``ENABLE`` at 0 while a job runs
+     - ABORT
+     - ``audit_abort_disabled``
+   * - ``ABORT`` with slots pending
+     - ABORT
+     - ``audit_abort_pending``
+   * - ``ABORT`` while the descriptor is read
+     - ABORT
+     - ``abort_in_fetch``
+   * - ``ABORT`` twice
+     - ABORT
+     - ``meet_abort_twice``
+   * - ``ABORT`` against the job's own end before its status write
+     - ABORT (order free)
+     - None
+   * - ``ABORT`` after the status write is issued
+     - ABORT
+     - ``meet_abort_at_end``, rounds 0 to 4
+   * - ``ABORT`` in the first cycle after a job
+     - ABORT
+     - ``meet_abort_at_end``, round 5
+   * - ``ABORT`` as the next slot is taken
+     - ABORT
+     - ``meet_abort_at_end``, round 6
+   * - ``ABORT`` against ``rst_n``
+     - Reset
+     - ``audit_reset_abort_drain``
+   * - Two jobs writing the same logits
+     - Memory shared between requests
+     - ``meet_chain``, ``meet_chain_fast``
+   * - A job reading tokens an earlier job wrote
+     - Memory shared between requests
+     - ``meet_chain``, ``meet_chain_fast``
+   * - K/V record read back in the same job
+     - Memory shared between requests
+     - Every ``--kv`` test (``kv_reads_checked``)
+   * - Generated token read back in the same job
+     - Memory shared between requests
+     - None
+   * - Descriptor read once per job
+     - Memory shared between requests
+     - None
+   * - A job's outputs over its own inputs or over each other
+     - Memory shared between requests
+     - None
+   * - ``rst_n`` during traffic
+     - Reset
+     - ``reset_early``, ``reset_write``, ``reset_mid``, ``reset_mid_score``,
+       ``reset_mid_sampled``, ``audit_reset_regs_mid``
+   * - APB access inside or across reset, and just after it
+     - Reset
+     - ``audit_reset_access``, ``tb_stub_commands``
+   * - ``rst_n`` with a status write in flight
+     - Reset
+     - ``audit_reset_status_write``
+
+The rules without a test need something the testbench does not have. A
+counter read in mid-count needs the expected count of its access cycle, which
+``+cycle_check`` keeps only for ``CNT_CYCLES`` and compares only at the end
+of a test. ``RACE`` checks only the bit of the job it races, so it cannot
+clear the other bit on the completion edge. Nothing places an ``IRQ_ENABLE``
+write or an ``ABORT`` on a cycle before the status write, because the host
+program can only wait for bursts that have been issued. The model cannot
+give the values of a job whose outputs overlap its inputs, and the testbench
+has no command that writes memory during a run, so a descriptor changed in
+mid-job or a token read back cannot be shown.
 
 Spills under write backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1273,7 +1447,7 @@ table, so sby's step 27 of the fill proof is step 147.
 The same three properties run in simulation in every top-level test through
 ``sn_cmd_abort_chk``, bound to ``sn_top``. There the limit is the
 specification's 2,000 cycles from the APB write to ``irq``, so ``ring.complete``
-must come within 1,999 cycles of the write. The 104 tests selected by
+must come within 1,999 cycles of the write. The 106 tests selected by
 ``run_top.py -k abort`` passed with the checker in place. On a copy with the
 limit set to 60 cycles, ``abort_layer_bp`` fails on ``a_abort_in_time``, so the
 checker does see the aborts of these tests.

@@ -131,7 +131,7 @@ Test inputs that the project writes are in
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
 | The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
-| Abort to idle with the status written | 2,000 cycles | 503 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 103 measured aborts of the 104 tests that `run_top.py -k abort` selects, with every abort also checked by `sn_cmd_abort_chk` | `make test` (`abort_*`, `abort_on_*`) |
+| Abort to idle with the status written | 2,000 cycles | 536 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 105 measured aborts of the 106 tests that `run_top.py -k abort` selects, with every abort also checked by `sn_cmd_abort_chk` | `make test` (`abort_*`, `abort_on_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
