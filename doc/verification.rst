@@ -356,9 +356,10 @@ after the last read beat.
 
 The scoreboard also counts, from the write responses, the tokens and rows of
 each job that were answered OKAY from the first, and checks the count against
-the status block, the model's range and the fault-free run. A status block
-issued while a data write of its job is still unanswered is an error, and so
-is any write of a job after its status block.
+the status block, the model's range and the fault-free run. After a failed
+status write the block issued on W is checked in place of memory. A status
+block issued while a data write of its job is still unanswered is an error,
+and so is any write of a job after its status block.
 
 Every write beat is checked against the strobe rule of the interface
 specification. A beat with any strobe clear may write only generated tokens of
@@ -503,9 +504,12 @@ following:
 - ``CNT_CYCLES`` read at the end equals the copy exactly, with ``CNT_CLEAR``
   zeroing the copy at the end of its access cycle
 
-Abort is not modelled, so a test with ``+cycle_check`` must not write
-``ABORT``. Every counter read at the end of a test, with ``+counters`` or
-either check option, must read zero in bits 31:16 of its high word.
+An aborted job ends on its status write response like any other, two or
+four cycles after it, so ``ABORT`` only clears ``ENABLE`` in the copy, also
+when the same write sets bit 0. A register is decoded from ``paddr`` bits 11:2,
+as the engine must. Every counter read at the end of a test, with
+``+counters`` or either check option, must read zero in bits 31:16 of its high
+word.
 
 A ``RACE register data address offset`` line of ``apb.txt`` writes ``data``
 to ``IRQ_STATUS`` or ``ERR_CODE`` so that the write is taken exactly
@@ -527,7 +531,12 @@ two more counters. ``CNT_BUSY`` must equal ``busy_cycles`` of ``meta.txt``,
 which ``gen_case.py`` counts from the invocations of the jobs by the rule of
 the interface specification (section Counters). ``CNT_BITLINEAR`` is only
 checked to lie between ``CNT_BUSY`` and ``CNT_CYCLES``, because its cycles
-cannot be seen at the ports.
+cannot be seen at the ports. The specification bounds only what an aborted
+job adds to ``CNT_BUSY``, so a case with one gives a range in place of
+``busy_cycles``. It runs from the count of the other jobs
+(``busy_cycles_min``) to that count plus the count of the aborted job's
+fault-free run (``busy_cycles_max``), since the job can only have started
+some of those invocations.
 
 ``tb_axi_chk`` fails a test with more than 16 read bursts between the AR
 handshake and the last R beat, and records the largest number seen
@@ -570,6 +579,16 @@ never reaches N.
        to back
      - The counters over three jobs, with ``CNT_CYCLES`` of 82,410 and
        ``CNT_BUSY`` of 1,120
+   * - ``cnt_status_slverr_kv``
+     - Two greedy jobs at L=2, H=1, F=48, C=8 with the cache, posted by one
+       doorbell, with backpressure. The status write of job 0 gets SLVERR
+     - Both ``IRQ_STATUS`` bits and the log (code OK with ``RING_ERR``,
+       detail 0, slot 0) after job 0, two cycles with ``BUSY`` at 0 before
+       job 1, ``CNT_CYCLES`` of 26,267 and ``CNT_BUSY`` of 224
+   * - ``cnt_status_decerr_score``
+     - Two scoring jobs of four windows at L=1, H=3, F=80, C=6 with 150
+       cycles of read latency. The status write of job 0 gets DECERR
+     - The same, with ``CNT_CYCLES`` of 88,348 and ``CNT_BUSY`` of 1,872
    * - ``axi_reads_16``
      - Greedy at the reference shape with 150 cycles of read latency
      - 16 read bursts outstanding at some point, never 17, and the
@@ -591,6 +610,35 @@ as did one that expected ones in bits 31:16 of the high words, and the same
 copy with nothing moved passed. A moved end of a job is caught
 by the ``irq`` check before the counters are read, and a moved gap between
 jobs by ``CNT_CYCLES`` (82,408 against 82,410 in ``cnt_ring_modes``).
+
+``gen_case.py --axi-error-on status`` answers the status write of job 0 with
+the response of ``--axi-error`` and leaves the job's own result alone, so
+its code stays OK. The memory model drops a write answered with an error,
+so the status block keeps its fill, and the scoreboard checks ``GENERATED``
+and ``SCORED`` on the beat that the engine issued instead. The program reads
+``IRQ_STATUS``, the error log and ``RING_HEAD`` just after the interrupt,
+while job 1 still runs, because the ``DONE`` of job 1 would hide a missing
+``DONE`` of job 0 at the end. ``CNT_BUSY`` must count both jobs in full, as
+for any job that ends with code OK.
+
+Every abort test runs with ``+counter_check``, and the hand-written ones
+(``abort_in_fetch``, ``audit_abort_pending``, ``audit_abort_disabled``,
+``audit_abort_with_enable`` and ``audit_reset_abort_drain``) with
+``+cycle_check``, since their ``meta.txt`` gives no count.
+``audit_apb_regs``, which writes ``ABORT`` while idle and then a doorbell
+while disabled, also runs with ``+cycle_check``. The 104 tests that
+``run_top.py -k abort`` selects passed with these checks in 268 s of CPU. In
+``abort_layer`` the aborted job added 684 cycles to ``CNT_BUSY``, so the
+range check sees a partial job, and in ``abort_early`` it added none.
+
+Four copies of the testbench show that the new checks can fail. With the
+completion three or five cycles after an error response in place of four,
+both ``cnt_status`` tests fail on the ``irq`` check. With ``GENERATED`` and
+``SCORED`` taken from memory after a failed status write, both fail on the
+status count. With ``ENABLE`` left set by an ``ABORT`` that also writes bit
+0, ``audit_abort_with_enable`` fails on a ``STATUS`` read. ``abort_early``
+and ``abort_in_fetch`` ran on every copy and passed, as they should, since
+their status writes are answered OKAY and their ``ABORT`` writes bit 0 as 0.
 
 The high words of the counters stay zero in these tests, since none gets
 near 2^32 cycles or bytes, so bits 47:32 are only seen at zero. ``score_p65535`` reaches neither the last window nor a row index

@@ -119,8 +119,10 @@ def make_parser():
     parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
     parser.add_argument("--axi-error", choices=("slverr", "decerr"),
                         help="bus error that ends job 0")
-    parser.add_argument("--axi-error-on", choices=("weight", "write", "token"), default="weight",
-                        help="first trit page of the image, a logits row write or a token write")
+    parser.add_argument("--axi-error-on", choices=("weight", "write", "token", "status"),
+                        default="weight",
+                        help="first trit page of the image, a logits row write, a token write "
+                             "or the status write of a job that otherwise ends OK")
     parser.add_argument("--axi-error-at", type=int, default=1,
                         help="logits row (scoring), or generation step, of a write error")
     parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")

@@ -260,7 +260,8 @@ module tb_top
   longint unsigned aw_watch_cycle = 0;
   int unsigned min_reads_open = 0;
   bit counter_check = 1'b0;
-  longint busy_expected = -1;
+  longint busy_low = -1;
+  longint busy_high = -1;
 
   function automatic void fail(string reason);
     if (failure == "") failure = reason;
@@ -306,8 +307,16 @@ module tb_top
         text, fd
     ) > 0) begin
       if (text.len() >= 10 && text.substr(0, 9) == "counters=1") read_counters = 1'b1;
-      if (text.len() > 12 && text.substr(0, 11) == "busy_cycles=")
-        busy_expected = longint'(decimal_value(text.substr(12, text.len() - 1)));
+      if (text.len() > 12 && text.substr(0, 11) == "busy_cycles=") begin
+        busy_low  = longint'(decimal_value(text.substr(12, text.len() - 1)));
+        busy_high = busy_low;
+      end
+
+      // an aborted job gives a range
+      if (text.len() > 16 && text.substr(0, 15) == "busy_cycles_min=")
+        busy_low = longint'(decimal_value(text.substr(16, text.len() - 1)));
+      if (text.len() > 16 && text.substr(0, 15) == "busy_cycles_max=")
+        busy_high = longint'(decimal_value(text.substr(16, text.len() - 1)));
     end
     $fclose(fd);
   endfunction
@@ -1088,7 +1097,7 @@ module tb_top
   // IRQ_STATUS and CNT_CYCLES from the APB accesses and the status write
   // responses, by the completion and counter rules of the interface
   // specification, and compares every STATUS and RING_HEAD read and irq in
-  // every cycle. ABORT is not modelled, so these tests must not use it.
+  // every cycle.
   localparam int PORT_REPORTS = 4;
 
   bit cycle_check = 1'b0;
@@ -1144,12 +1153,13 @@ module tb_top
   function automatic void port_step(bit response, logic [1:0] resp, logic [7:0] code);
     longint c = longint'(cycle);
     bit access = psel && penable && pready;
+    logic [11:0] offset = {paddr[11:2], 2'b00};
     bit idle;
     logic [1:0] expected;
     logic [1:0] clear;
 
     // reads and irq of cycle c
-    if (access && !pwrite && paddr == REG_STATUS) begin
+    if (access && !pwrite && offset == REG_STATUS) begin
       expected = {port_head != port_tail, port_busy};
       if (prdata[1:0] != expected)
         port_fail($sformatf(
@@ -1161,7 +1171,7 @@ module tb_top
                   expected[1]
                   ));
     end
-    if (access && !pwrite && paddr == REG_RING_HEAD && prdata[15:0] != port_head)
+    if (access && !pwrite && offset == REG_RING_HEAD && prdata[15:0] != port_head)
       port_fail(
           $sformatf(
           "RING_HEAD read in cycle %0d gave %0d, the ports give %0d", c, prdata[15:0], port_head));
@@ -1204,7 +1214,7 @@ module tb_top
     end
 
     // completion, or a slot taken on the register values of cycle c
-    clear = access && pwrite && pstrb == 4'hF && paddr == REG_IRQ_STATUS ? pwdata[1:0] : 2'b00;
+    clear = access && pwrite && pstrb == 4'hF && offset == REG_IRQ_STATUS ? pwdata[1:0] : 2'b00;
     idle  = !port_busy;
     if (port_busy && c == port_last) begin
       port_irq_status = (port_irq_status & ~clear) | port_irq_set;
@@ -1228,15 +1238,16 @@ module tb_top
 
     // APB write taken at this edge
     if (access && pwrite && pstrb == 4'hF) begin
-      case (paddr)
+      case (offset)
+        // An aborted job ends on its status write response like any other,
+        // so ABORT only clears ENABLE here, also when bit 0 is written as 1.
         REG_CTRL: begin
-          if (pwdata[1]) port_fail("ABORT written under +cycle_check, which does not model it");
-          port_enable = pwdata[0];
+          port_enable = pwdata[0] && !pwdata[1];
           if (pwdata[2]) port_cycles = 0;
         end
         REG_RING_BASE, REG_RING_SIZE: begin
           if (!port_enable && idle) begin
-            if (paddr == REG_RING_SIZE) port_size = pwdata[15:0];
+            if (offset == REG_RING_SIZE) port_size = pwdata[15:0];
             port_head = '0;
             port_tail = '0;
           end
@@ -1267,6 +1278,8 @@ module tb_top
   longint unsigned data_writes_open = 0;
   logic [15:0] answered_okay[bit [27:0]];
   logic [15:0] answered_error[bit [27:0]];
+  logic [127:0] status_issued[int];
+  bit status_failed[int];
   int unsigned order_reports = 0;
   int unsigned strobe_reports = 0;
   int unsigned kv_reads_checked = 0;
@@ -1497,6 +1510,7 @@ module tb_top
   function automatic void abort_step(bit response, logic [1:0] resp);
     longint c = longint'(cycle);
     bit access = psel && penable && pready && pwrite && pstrb == 4'hF;
+    logic [11:0] offset = {paddr[11:2], 2'b00};
     bit status_raised;
 
     if (arvalid && arready) reads_open++;
@@ -1538,8 +1552,8 @@ module tb_top
     if (arvalid && descriptor_address(araddr)) job_requested = 1'b1;
 
     // APB writes taken at this edge
-    if (access && paddr == REG_IRQ_ENABLE) irq_enable_bits = pwdata[1:0];
-    if (access && paddr == REG_CTRL && pwdata[1] && !abort_armed) begin
+    if (access && offset == REG_IRQ_ENABLE) irq_enable_bits = pwdata[1:0];
+    if (access && offset == REG_CTRL && pwdata[1] && !abort_armed) begin
       abort_armed = 1'b1;
       abort_write = c;
       abort_end = -1;
@@ -1551,7 +1565,7 @@ module tb_top
           last_read_address, last_read_cycle, last_write_address, last_write_cycle);
       $display("METRIC abort_reads_open=%0d", reads_open);
       $display("METRIC abort_writes_open=%0d", data_writes_open);
-    end else if (access && paddr == REG_CTRL && pwdata[0] && abort_armed && abort_end < 0 &&
+    end else if (access && offset == REG_CTRL && pwdata[0] && abort_armed && abort_end < 0 &&
                  !abort_job_running) begin
       $display("[tb] ABORT written in cycle %0d while no job was seen running, not measured",
                abort_write);
@@ -1581,6 +1595,8 @@ module tb_top
       data_writes_open = 0;
       answered_okay.delete();
       answered_error.delete();
+      status_issued.delete();
+      status_failed.delete();
       job_closed.delete();
       kv_write_stretch = 0;
       kv_read_gap = 0;
@@ -1642,6 +1658,7 @@ module tb_top
       if (wvalid && wready && writes_open.size() != 0) begin
         check_strobes(writes_open[0].address + 32'(16 * write_beat), wstrb);
         if (write_beat == 0) writes_open[0].code = wdata[7:0];
+        if (writes_open[0].status) status_issued[status_slot(writes_open[0].address)] = wdata;
         beat_lines.push_back(writes_open[0].address + 32'(16 * write_beat));
         beat_strobes.push_back(wstrb);
         write_beat++;
@@ -1656,6 +1673,7 @@ module tb_top
         burst = writes_waiting.pop_front();
         if (!burst.status) data_writes_open--;
         if (burst.status) begin
+          status_failed[status_slot(burst.address)] = bresp != RESP_OKAY;
           status_answered = 1'b1;
           status_code = burst.code;
           status_response_edge = longint'(cycle);
@@ -1720,11 +1738,19 @@ module tb_top
     foreach (jobs[i]) begin
       job_t job = jobs[i];
       logic [127:0] status = memory.peek(ring_base + 64 * job.slot + 48);
-      int generated = int'(status[63:32]);
-      int scored = int'(status[95:64]);
+      int generated;
+      int scored;
       int bus_generated = 0;
       int bus_scored = 0;
       string where = $sformatf("slot %0d", job.slot);
+
+      // the memory drops a status write answered with an error, so we take the beat issued
+      if (status_failed.exists(job.slot) && status_failed[job.slot]) begin
+        status = status_issued[job.slot];
+        where  = {where, " (status write failed)"};
+      end
+      generated = int'(status[63:32]);
+      scored = int'(status[95:64]);
 
       if (!clean_lines.exists(job.tokens[31:4])) begin
         fail($sformatf("%s: clean.hex does not cover the token buffer", where));
@@ -1974,12 +2000,15 @@ module tb_top
   // end of test
 
   // CNT_CYCLES equal to the BUSY cycles taken at the ports, CNT_BUSY equal to
-  // the case's count of tile and row slice products, and CNT_BITLINEAR between
+  // the case's count of tile and row slice products, or within its range when
+  // a job was aborted, and CNT_BITLINEAR between
   function automatic void check_counters(longint unsigned cycles, longint unsigned bitlinear,
                                          longint unsigned busy);
-    if (busy_expected < 0) fail("meta.txt gives no busy_cycles");
-    else if (busy != longint'(busy_expected))
-      fail($sformatf("CNT_BUSY %0d, the case gives %0d", busy, busy_expected));
+    if (busy_low < 0 || busy_high < busy_low) fail("meta.txt gives no busy_cycles");
+    else if (busy_low == busy_high && busy != longint'(busy_low))
+      fail($sformatf("CNT_BUSY %0d, the case gives %0d", busy, busy_low));
+    else if (busy < longint'(busy_low) || busy > longint'(busy_high))
+      fail($sformatf("CNT_BUSY %0d outside %0d to %0d of the case", busy, busy_low, busy_high));
     if (bitlinear < busy || bitlinear > cycles)
       fail($sformatf(
            "CNT_BITLINEAR %0d outside CNT_BUSY %0d to CNT_CYCLES %0d", bitlinear, busy, cycles));

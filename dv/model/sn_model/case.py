@@ -44,6 +44,7 @@ REG_ERR_SLOT = 0x030
 ID_VALUE = 0x534E5055
 VERSION_VALUE = 0x00010000
 ERR_VALID = 1 << 31
+ERR_RING = 1 << 8
 IRQ_DONE = 1
 IRQ_ERROR = 2
 CTRL_ENABLE = 1
@@ -86,7 +87,7 @@ class CaseSpec:
     reg_checks: bool = False
     trace_steps: tuple = ()
     axi_error: str = None           # slverr or decerr on job 0
-    axi_error_on: str = "weight"    # weight read, logits row write or token write
+    axi_error_on: str = "weight"    # weight read, logits row, token or status write
     axi_error_at: int = 1           # logits row, or step of the token, for a write error
     abort_after: int = None         # cycles from the doorbell to ABORT of job 0
     abort_on: str = None            # bus event of job 0 that triggers its ABORT
@@ -171,6 +172,7 @@ class PlacedJob:
     clean: object = None    # result of the same job without an injected fault
     bounds: tuple = None    # (lowest, highest) GENERATED, then the same for SCORED
     ring_base: int = RING_BASE
+    status_failed: bool = False     # the status write is answered with an error
 
 
 def _prompt(spec, shape, seed, index):
@@ -284,7 +286,10 @@ def _apply(job, final):
         final.write(d.logits + 4 * d.V * row, np.asarray(values, dtype="<i4").tobytes())
     for index, token in result.tokens.items():
         final.write(d.tokens + 2 * index, int(token).to_bytes(2, "little"))
-    final.write(job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
+
+    # the memory model drops a write answered with an error, so the fill stays
+    if not job.status_failed:
+        final.write(job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET, result.status.pack())
 
 
 def _write_results(out_dir, placed, clean, capacity):
@@ -454,16 +459,17 @@ def _tile_products(shape):
     return 4 * panels * slices + pairs * slices + panels * pairs
 
 
-def _busy_cycles(job):
+def _busy_cycles(job, steps=None):
     """CNT_BUSY of an OK job: one cycle per tile and window row it runs.
 
     A cached decode runs its last row alone, any other invocation every row
-    of its window.
+    of its window. Other steps than the job's own give the count of a job
+    that would run them, such as the fault-free run of an aborted job.
     """
     d = job.descriptor
     shape = d.shape
     total = 0
-    for k, step in enumerate(job.result.steps):
+    for k, step in enumerate(job.result.steps if steps is None else steps):
         n = step.end
         cached = d.kv_en and d.mode != SCORING and k > 0 and n <= d.C
         rows = 1 if cached else step.end - step.start
@@ -514,7 +520,8 @@ def _inject_axi_error(case, placed, image_base, model_shape):
     A weight read error hits the first burst touching a page boundary of the
     trit section. Bursts never cross 4 KiB, so that burst starts exactly there.
     A write error hits the first burst of a logits row, or the write of the
-    token of a generation step.
+    token of a generation step. A status write error leaves the job's own
+    result as it is, code OK included.
     """
     code = AXI_CODES[case.axi_error]
     job = placed[0]
@@ -528,6 +535,10 @@ def _inject_axi_error(case, placed, image_base, model_shape):
         direction = "R"
     elif case.axi_error_on == "token":
         address = _token_write_error(job, code, case.axi_error_at)
+        direction = "W"
+    elif case.axi_error_on == "status":
+        address = job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET
+        job.status_failed = True
         direction = "W"
     elif job.descriptor.mode == SCORING:
         address = _score_row_error(job, code, case.axi_error_at)
@@ -650,7 +661,8 @@ def _inject_abort(placed):
 def _status_checks(read, job):
     status = job.result.status
     detail_mask = job.status_mask[3]
-    read(REG_ERR_CODE, ERR_VALID | status.code, 0x800001FF)
+    ring = ERR_RING if job.status_failed else 0
+    read(REG_ERR_CODE, ERR_VALID | ring | status.code, 0x800001FF)
     read(REG_ERR_DETAIL, status.detail & detail_mask, detail_mask)
     read(REG_ERR_SLOT, job.slot, 0xFFFF)
 
@@ -817,10 +829,23 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
         else:
             write(REG_RING_TAIL, (skip + batch[-1] + 1) % ring_size)
         lines.append(f"WAIT_IRQ {cycles}")
+
+        # A failed status write of an OK job sets both bits. We read them
+        # while the next job runs, which takes far longer than the reads.
+        first = placed[batch[0]]
+        following = placed[batch[1]] if len(batch) > 1 else None
+        if first.status_failed and (following is None or
+                                    not descriptor_faults(following.descriptor, case.capacity)):
+            lines.append(f"# slot {first.slot} completed, its status write failed")
+            read(REG_IRQ_STATUS, IRQ_DONE | IRQ_ERROR, 0x3)
+            _status_checks(read, first)
+            read(REG_RING_HEAD, (first.slot + 1) % ring_size, 0xFFFF)
         lines.append(f"WAIT_IDLE {cycles}")
 
         codes = [placed[index].result.status.code for index in batch]
-        irq = (IRQ_DONE if OK in codes else 0) | (IRQ_ERROR if any(code != OK for code in codes) else 0)
+        ring_errors = any(placed[index].status_failed for index in batch)
+        irq = (IRQ_DONE if OK in codes else 0) | \
+            (IRQ_ERROR if ring_errors or any(code != OK for code in codes) else 0)
         read(REG_IRQ_STATUS, irq, 0x3)
         write(REG_IRQ_STATUS, 0x3)
         read(REG_IRQ_STATUS, 0, 0x3)
@@ -828,7 +853,7 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
     read(REG_RING_HEAD, (skip + count) % ring_size, 0xFFFF)
     read(REG_STATUS, 0, 0x3)
 
-    failed = [job for job in placed if job.result.status.code != OK]
+    failed = [job for job in placed if job.result.status.code != OK or job.status_failed]
     if failed:
         _status_checks(read, failed[0])
         write(REG_ERR_CODE, ERR_VALID)
@@ -977,9 +1002,16 @@ def build_case(case, out_dir):
         "cycles_bound": cycles + (0 if not aborted
                                   else (case.abort_after or 0) + case.abort_wait),
     }
-    if all(job.result.status.code in (OK, BAD_DESCRIPTOR) for job in placed):
-        meta["busy_cycles"] = sum(_busy_cycles(job) for job in placed
-                                  if job.result.status.code == OK)
+    # An aborted job adds at most the count of the invocations it started,
+    # which are some of those of its fault-free run.
+    codes = [job.result.status.code for job in placed]
+    exact = sum(_busy_cycles(job) for job in placed if job.result.status.code == OK)
+    if all(code in (OK, BAD_DESCRIPTOR) for code in codes):
+        meta["busy_cycles"] = exact
+    elif all(code in (OK, BAD_DESCRIPTOR, ABORTED) for code in codes):
+        meta["busy_cycles_min"] = exact
+        meta["busy_cycles_max"] = exact + sum(_busy_cycles(job, job.clean.steps) for job in placed
+                                              if job.result.status.code == ABORTED)
     with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
         for key, value in meta.items():
             handle.write(f"{key}={value}\n")

@@ -145,6 +145,35 @@ def test_token_write_error(tmp_path):
         build_case(case, tmp_path / "shared")
 
 
+def read_meta(folder):
+    return dict(line.split("=", 1) for line in (folder / "meta.txt").read_text().splitlines())
+
+
+def test_status_write_error(tmp_path):
+    case = CaseSpec(name="status", shape=SMALL, jobs=two_jobs(), axi_error="decerr",
+                    axi_error_on="status", image=ImageOptions(seed=7))
+    placed = build_case(case, tmp_path)
+    status = 0x1000 + 48
+    assert (tmp_path / "errors.txt").read_text() == f"DECERR {status:08X} {status + 15:08X} W 1\n"
+    assert [job.result.status.code for job in placed] == [OK, OK]
+    assert status_line(tmp_path, 0) == (b"\xee" * 16, b"\xff" * 16)
+    assert read_results(tmp_path)[0][:2] == [len(placed[0].clean.tokens)] * 2
+
+    # both bits and the log read while job 1 runs, then both bits again at the end
+    program = (tmp_path / "apb.txt").read_text().splitlines()
+    first = program.index("WAIT_IRQ " + program[program.index("W 018 00000002") + 1].split()[1])
+    assert program[first + 2:first + 7] == [
+        "R 020 00000003 00000003", "R 028 80000101 800001FF", "R 02C 00000000 FFFFFFFF",
+        "R 030 00000000 0000FFFF", "R 01C 00000001 0000FFFF"]
+    assert program[first + 7].startswith("WAIT_IDLE")
+    assert program[first + 8] == "R 020 00000003 00000003"
+
+    # CNT_BUSY as without the error: at D = 32, F = 48 a row through a layer
+    # counts 4 + 2 + 2 = 8 cycles, and every greedy step runs its whole window
+    rows = sum(step.end - step.start for job in placed for step in job.clean.steps)
+    assert read_meta(tmp_path)["busy_cycles"] == str(2 * 8 * rows)
+
+
 def test_abort(tmp_path):
     case = CaseSpec(name="abort", shape=SMALL, jobs=two_jobs(), abort_after=500)
     placed = build_case(case, tmp_path)
@@ -153,6 +182,13 @@ def test_abort(tmp_path):
     assert data[:4] == bytes([ABORTED, 0, 0, 0])
     assert mask == b"\xff" * 4 + bytes(8) + b"\xff" * 4
     assert read_results(tmp_path)[0] == [0, len(placed[0].clean.tokens), 0, 0]
+
+    # CNT_BUSY from job 1 alone up to both jobs run whole
+    rows = [sum(step.end - step.start for step in job.clean.steps) for job in placed]
+    meta = read_meta(tmp_path)
+    assert "busy_cycles" not in meta
+    assert (meta["busy_cycles_min"], meta["busy_cycles_max"]) == (str(16 * rows[1]),
+                                                                 str(16 * sum(rows)))
 
     program = (tmp_path / "apb.txt").read_text().splitlines()
     abort = program.index("W 008 00000002")
