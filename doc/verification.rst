@@ -286,13 +286,13 @@ back R beats at random, so the later beats of a burst come after more than
    * - ``abort_on_weight_bp``
      - ``weight.1.down:8``
      - ``+bp_pct=30 +r_gap_pct=20 +b_delay=20``
-     - 11, 0
-     - 431
+     - 10, 0
+     - 390
    * - ``abort_on_weight_gaps``
      - ``weight.3.up:6``
      - ``+bp_pct=30 +r_gap_pct=30 +b_delay=20``
      - 16, 0
-     - 353
+     - 340
    * - ``abort_on_attention``
      - ``attention.1:1:3000``
      -
@@ -302,7 +302,7 @@ back R beats at random, so the later beats of a burst come after more than
      - ``attention.0:1:3000``
      - ``+bp_pct=30 +b_delay=20``
      - 0, 0
-     - 22
+     - 20
    * - ``abort_on_kv_spill``
      - ``kv-spill:3``
      -
@@ -311,13 +311,13 @@ back R beats at random, so the later beats of a burst come after more than
    * - ``abort_on_kv_spill_bp``
      - ``kv-spill:3``
      - ``+bp_pct=50 +b_delay=150``
-     - 14, 4
-     - 425
+     - 16, 4
+     - 482
    * - ``abort_on_kv_spill_gaps``
      - ``kv-spill:3``
      - ``+bp_pct=50 +r_gap_pct=30 +b_delay=150``
      - 16, 4
-     - 503
+     - 536
    * - ``abort_on_kv_fill``
      - ``kv-fill:2`` (in the first cached decode step)
      -
@@ -327,7 +327,7 @@ back R beats at random, so the later beats of a burst come after more than
      - ``kv-fill:4``
      - ``+bp_pct=30 +r_gap_pct=20 +b_delay=20``
      - 5, 0
-     - 223
+     - 241
    * - ``abort_on_logits``
      - ``logits:10`` (V = 4096)
      -
@@ -337,11 +337,11 @@ back R beats at random, so the later beats of a burst come after more than
      - ``logits:20``
      - ``+bp_pct=50 +b_delay=150``
      - 7, 1
-     - 287
+     - 262
 
-The 104 tests that ``run_top.py -k abort`` selects passed, and 103 of them
+The 106 tests that ``run_top.py -k abort`` selects passed, and 105 of them
 measured an abort. ``audit_reset_abort_drain`` resets the engine before its
-abort completes. The largest time was 503 cycles, in
+abort completes. The largest time was 536 cycles, in
 ``abort_on_kv_spill_gaps``, where 16 reads and 4 writes were open and R beats
 were held back past the 150 cycles of latency. The largest of the tests with
 fixed abort times was 175 cycles, in ``abort_head``. We ran seven of these
@@ -626,10 +626,14 @@ Every abort test runs with ``+counter_check``, and the hand-written ones
 ``audit_abort_with_enable`` and ``audit_reset_abort_drain``) with
 ``+cycle_check``, since their ``meta.txt`` gives no count.
 ``audit_apb_regs``, which writes ``ABORT`` while idle and then a doorbell
-while disabled, also runs with ``+cycle_check``. The 104 tests that
-``run_top.py -k abort`` selects passed with these checks in 268 s of CPU. In
-``abort_layer`` the aborted job added 684 cycles to ``CNT_BUSY``, so the
-range check sees a partial job, and in ``abort_early`` it added none.
+while disabled, also runs with ``+cycle_check``. ``--axi-error-on status``
+can also go with an abort, and ``abort_status_slverr`` and
+``abort_on_logits_status_decerr`` use it, so the aborted job ends four cycles
+after its status write response and its log holds ABORTED with
+``RING_ERR``. The 106 tests that ``run_top.py -k abort`` selects passed with
+these checks in 268 s of CPU. In ``abort_layer`` the aborted job added 684
+cycles to ``CNT_BUSY``, so the range check sees a partial job, and in
+``abort_early`` it added none.
 
 Four copies of the testbench show that the new checks can fail. With the
 completion three or five cycles after an error response in place of four,

@@ -879,8 +879,8 @@ def build_case(case, out_dir):
         raise ValueError("the ring needs a free slot beyond the jobs")
     if aborted and (count < 2 or case.doorbell != "once"):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
-    if aborted and case.axi_error:
-        raise ValueError("an abort and a bus error do not go in one case")
+    if aborted and case.axi_error and case.axi_error_on != "status":
+        raise ValueError("an abort goes only with a bus error on the status write")
 
     memory = Memory()
     if case.ring_base % SLOT_BYTES or case.data_base % PAGE:

@@ -174,6 +174,24 @@ def test_status_write_error(tmp_path):
     assert read_meta(tmp_path)["busy_cycles"] == str(2 * 8 * rows)
 
 
+def test_abort_status_write_error(tmp_path):
+    case = CaseSpec(name="abort_status", shape=SMALL, jobs=two_jobs(), abort_after=500,
+                    axi_error="slverr", axi_error_on="status")
+    placed = build_case(case, tmp_path)
+    assert [job.result.status.code for job in placed] == [ABORTED, OK]
+    assert status_line(tmp_path, 0)[0][:4] == b"\xee" * 4
+    program = (tmp_path / "apb.txt").read_text().splitlines()
+    abort = program.index("W 008 00000002")
+    assert program[abort + 3:abort + 9] == [
+        "# aborted, disabled, error raised and logged", "R 008 00000000 00000007",
+        "R 00C 00000000 00000003", "R 01C 00000001 0000FFFF", "R 020 00000002 00000003",
+        "R 028 80000107 800001FF"]
+
+    case.axi_error_on = "write"
+    with pytest.raises(ValueError, match="status write"):
+        build_case(case, tmp_path / "write")
+
+
 def test_abort(tmp_path):
     case = CaseSpec(name="abort", shape=SMALL, jobs=two_jobs(), abort_after=500)
     placed = build_case(case, tmp_path)
