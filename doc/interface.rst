@@ -935,6 +935,9 @@ outcome is fixed.
        checked. The status block in the slot holds ABORTED with ``GENERATED``,
        ``SCORED`` and ``DETAIL`` zero, ``RING_ERR`` stays clear, and the head
        advances as after any job
+   * - ``ABORT`` after a slot is taken and before its descriptor request
+     - As while the descriptor is read. Whether the descriptor request still
+       goes out is free
    * - ``ABORT`` again while an aborted job drains
      - No further effect. The job ends once, with ABORTED
    * - ``ABORT`` that meets the job's own end, from the issue of its last
