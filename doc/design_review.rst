@@ -166,3 +166,161 @@ it.
        also generated once with the model misreading the rule, and the
        verification document lists the misreadings that change its expected
        memory.
+
+Later architecture changes
+--------------------------
+
+Each later change to the microarchitecture was reviewed in the same way,
+from the requirements, the microarchitecture and the interface specification
+without the RTL. We worked the cases of each row through the documents, cycle
+by cycle where they give cycles, and then ran them as top-level tests. Row 13
+is the one failing case found. The other rows record a change that held, the
+cases tried on it and the tests that keep them. The ``abort_flush`` and
+``abort_fetch`` tests sweep the ABORT write one cycle at a time, so that the
+flush meets each request or beat in the cycle ``sn_dma`` takes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 13
+     - Greedy job at L=1, H=1, C=8 with 150 cycles of read latency. ABORT
+       is written 4 cycles after the B response of the last token write,
+       while ``BUSY`` reads 1 and 10 cycles before the status write is
+       issued. The specification ends a running job with ABORTED, but the
+       job completes with OK, ``GENERATED`` = 2 and ``DONE``. An ABORT one
+       cycle earlier gives ABORTED. Every ABORT up to the last ``BUSY``
+       cycle gives OK, with ``ENABLE`` cleared and no hang.
+     - low
+     - open. Either the specification gives the outcome of an ABORT
+       between a job's own end and its completion, or the job ends ABORTED.
+     - ``abort_after_job_end`` (expected to fail)
+   * - 14
+     - None found. The fill waits on ``wr_idle`` through a flop in
+       ``sn_cmd_layer``. Cases: the last spill beat taken in cycle t, the
+       done in t+1 and the flop loaded in t+1 or t+2, a spill taken while
+       the flop still shows idle, cached decode at L = 2 and 5 with write
+       responses 300 cycles late.
+     - none
+     - No fix. ``wr_idle`` is low from t+1 until the report of the last
+       response, and the flop's own spill count covers the cycle of the
+       take. Each step also waits for every write response before its
+       token, so a fill never reads a record of the same step and a wrong
+       flop would not show at the ports.
+     - ``kv_aw_stall_p5``, ``kv_aw_stall_p15``,
+       ``kv_spill_ffn_decode_h16``, ``make formal`` (``dma``)
+   * - 15
+     - None found. ``flush`` is kept off the client readies of ``sn_dma``.
+       Cases: ABORT swept across the first spill write of a prefill, the
+       spill of a cached decode, the first fill read, the start of a logits
+       row, the first table read of a job and two norm weight loads.
+     - none
+     - No fix. The request taken in the flush cycle is dropped on both
+       sides. The next job matched the model in every run, and no write
+       followed a status block.
+     - ``abort_flush_*``, ``abort_token_*``, ``abort_on_kv_spill``,
+       ``abort_on_kv_fill``
+   * - 16
+     - None found. Writes are arbitrated on the requests of the previous
+       cycle. Cases: a request raised on an idle write path, a request
+       taken in the flush cycle, the last token write followed by the
+       status write, ABORT swept by hand over both.
+     - none
+     - No fix. A client holds its request until it is taken or flushed.
+       The job loop raises one write client at a time, so two waiting
+       clients meet only in the unit test.
+     - ``make unit UNIT=dma``, ``abort_flush_*``, ``abort_token_*``
+   * - 17
+     - None found. One ``epi_beat_t`` on every epilogue link. Cases: paired
+       gate and up beats, clipped panels at H = 1 and 3, ``last`` through
+       the input FIFO of ``sn_ffn``.
+     - none
+     - No fix. Each stage carries the beat whole and rewrites only
+       ``value``.
+     - ``syn_h1``, ``syn_h3``, ``syn_stress``, ``make unit UNIT=mm``
+   * - 18
+     - None found. ``sn_wld`` takes an operation a cycle after its offer,
+       uses job copies a cycle late and sends table requests from
+       registers. Cases: the first operation of a job, ``OP_TBL_NORM`` for
+       sets 0 and 1 back to back, ABORT swept across a table request.
+     - none
+     - No fix. Every take comes a cycle after its offer, and the loader
+       waits out the first cycle of each load. All jobs of a test share one
+       image, so a copy left from the job before could not show.
+     - every top-level test, ``abort_flush_table_*``,
+       ``abort_flush_norm_load_*``, ``make unit UNIT=mm``
+   * - 19
+     - None found. Beats enter ``sn_ffn`` through a two-entry FIFO. Cases:
+       the array draining a beat every cycle, O and down read-modify-writes
+       of X back to back.
+     - none
+     - No fix. Two entries behind a registered ready keep one beat per
+       cycle, and a matmul writes each word of X once.
+     - ``make perf`` (``prefill_max_t256``, 95.9%), ``make unit UNIT=ffn``
+   * - 20
+     - None found. ``sn_nrm`` writes back through two-entry queues and the
+       divider derives its first flag. Cases: the A8 pass re-reading an H
+       row of four words whose last write is still queued, the divider
+       passing from nrm to att, a flush inside a vector.
+     - none
+     - No fix. The queue and the re-read share the one scratchpad ready,
+       so the queue holds at most two writes while the re-read starts at
+       word 0. The job loop never gives the divider to both clients.
+     - ``syn_h1``, ``norm_*``, ``make unit UNIT=nrm``,
+       ``make unit UNIT=rnd``
+   * - 21
+     - None found. Scratchpad readies come from one flop, with a hold
+       register per port. Cases: attention reading the K/V bank beside an
+       open spill at 60 to 90% write backpressure, ABORT swept across that
+       attention, the F store of the cut build under write backpressure.
+     - none
+     - No fix. Nothing new is taken while a request is held, so no client
+       read passes a held write. The spill proof covers the spill's reads.
+     - ``kv_att_spill_*``, ``abort_att_spill_*``, ``make formal``
+       (``spill``), ``make unit UNIT=spm``
+   * - 22
+     - None found. The K/V store of the next block runs beside a pending
+       spill. Cases: a prefill of 100 rows with writes 97% held, so the
+       spill of rows 0 to 63 is open for about 29,000 cycles while rows 64
+       to 99 are stored, 150 rows at L = 2 with each AW held 400 cycles,
+       250 rows at C = 256.
+     - none
+     - No fix. Blocks of a layer share no row, and the FFN phase, the fill
+       and the next layer still wait for every spill. Every K/V record and
+       logit matched the model.
+     - ``kv_next_block_spill_*``, ``audit_c256_kv``, ``make formal``
+       (``cmd_spill``)
+   * - 23
+     - None found. The ring waits in ``R_DRAIN`` after a fault in the
+       descriptor fetch. Cases: ABORT swept from the doorbell past the
+       descriptor AR and across its three beats, the same with AR held and
+       gaps in R, SLVERR on the second beat and DECERR with the cycle check.
+     - none
+     - No fix. The next job ran correctly each time, no abort took more
+       than 171 cycles, and ``BUSY`` fell in the cycle the specification
+       gives.
+     - ``abort_fetch_*``, ``abort_in_fetch``, ``ring_desc_*_cycles``
+   * - 24
+     - None found. ``GENERATED`` and ``SCORED`` follow the write responses.
+       Cases: SLVERR on a burst before the last of row 5 with rows 6 and 7
+       answered OKAY, a failed token write, bursts dropped at a flush,
+       responses 3,000 cycles late, with the cycle check.
+     - none
+     - No fix. With one write ID the responses come back in issue order,
+       and ``wr_idle`` stays low until the last report.
+     - ``axi_slverr_score_row5``, ``axi_*_cycles``, ``abort_token_*``,
+       ``axi_decerr_token_step4_b_delay``
+
+Three changes cannot be fully seen at the ports. The fill's flop on
+``wr_idle`` (row 14) is always preceded by the step's wait for every write
+response. A stale job copy in ``sn_wld`` (row 18) would need two jobs with
+different images in one case, which ``gen_case.py`` does not build. The
+arbitration between two waiting write clients (row 16) is reached only in the
+``dma`` unit test. The cases swept by hand across the status write of a job
+are not in the list, because ``gen_case.py --abort-after`` always expects
+ABORTED.
