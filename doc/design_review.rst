@@ -209,8 +209,8 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
      - none
      - No fix. ``wr_idle`` is low from t+1 until the report of the last
        response, and the flop's own spill count covers the cycle of the
-       take. Each step also waits for every write response before its
-       token, so a fill never reads a record of the same step and a wrong
+       take. Each step also ends with a wait for every write response, so
+       a fill only reads records answered in an earlier step and a wrong
        flop would not show at the ports.
      - ``kv_aw_stall_p5``, ``kv_aw_stall_p15``,
        ``kv_spill_ffn_decode_h16``, ``make formal`` (``dma``)
@@ -218,13 +218,14 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
      - None found. ``flush`` is kept off the client readies of ``sn_dma``.
        Cases: ABORT swept across the first spill write of a prefill, the
        spill of a cached decode, the first fill read, the start of a logits
-       row, the first table read of a job and two norm weight loads.
+       row, the first table read of a job and two norm weight loads. Reset
+       at the first spill write and the first fill read.
      - none
      - No fix. The request taken in the flush cycle is dropped on both
        sides. The next job matched the model in every run, and no write
        followed a status block.
-     - ``abort_flush_*``, ``abort_token_*``, ``abort_on_kv_spill``,
-       ``abort_on_kv_fill``
+     - ``abort_flush_*``, ``reset_kv_*``, ``abort_token_*``,
+       ``abort_on_kv_spill``, ``abort_on_kv_fill``
    * - 16
      - None found. Writes are arbitrated on the requests of the previous
        cycle. Cases: a request raised on an idle write path, a request
@@ -276,19 +277,20 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
    * - 21
      - None found. Scratchpad readies come from one flop, with a hold
        register per port. Cases: attention reading the K/V bank beside an
-       open spill at 60 to 90% write backpressure, ABORT swept across that
+       open spill at 60 to 90% write backpressure, ABORT and reset in that
        attention, the F store of the cut build under write backpressure.
      - none
      - No fix. Nothing new is taken while a request is held, so no client
        read passes a held write. The spill proof covers the spill's reads.
-     - ``kv_att_spill_*``, ``abort_att_spill_*``, ``make formal``
+     - ``kv_att_spill_*``, ``abort_att_spill_*``, ``reset_att_spill_*``,
+       ``make formal``
        (``spill``), ``make unit UNIT=spm``
    * - 22
      - None found. The K/V store of the next block runs beside a pending
        spill. Cases: a prefill of 100 rows with writes 97% held, so the
        spill of rows 0 to 63 is open for about 29,000 cycles while rows 64
        to 99 are stored, 150 rows at L = 2 with each AW held 400 cycles,
-       250 rows at C = 256.
+       250 rows at C = 256, and 65 and 129 rows, one past a block.
      - none
      - No fix. Blocks of a layer share no row, and the FFN phase, the fill
        and the next layer still wait for every spill. Every K/V record and
@@ -304,7 +306,8 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
      - No fix. The next job ran correctly each time, no abort took more
        than 171 cycles, and ``BUSY`` fell in the cycle the specification
        gives.
-     - ``abort_fetch_*``, ``abort_in_fetch``, ``ring_desc_*_cycles``
+     - ``abort_fetch_*``, ``abort_fetch_bp_*``, ``abort_in_fetch``,
+       ``ring_desc_*_cycles``
    * - 24
      - None found. ``GENERATED`` and ``SCORED`` follow the write responses.
        Cases: SLVERR on a burst before the last of row 5 with rows 6 and 7
@@ -316,11 +319,13 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
      - ``axi_slverr_score_row5``, ``axi_*_cycles``, ``abort_token_*``,
        ``axi_decerr_token_step4_b_delay``
 
-Three changes cannot be fully seen at the ports. The fill's flop on
-``wr_idle`` (row 14) is always preceded by the step's wait for every write
-response. A stale job copy in ``sn_wld`` (row 18) would need two jobs with
-different images in one case, which ``gen_case.py`` does not build. The
-arbitration between two waiting write clients (row 16) is reached only in the
-``dma`` unit test. The cases swept by hand across the status write of a job
-are not in the list, because ``gen_case.py --abort-after`` always expects
-ABORTED.
+Three changes cannot be fully seen at the ports. Every fill reads records
+that the wait at the end of an earlier step has already seen answered, so the
+fill's flop on ``wr_idle`` (row 14) guards no read that a test can check. A
+stale job copy in ``sn_wld`` (row 18) would need two jobs with different
+images in one case, which ``gen_case.py`` does not build. The arbitration
+between two waiting write clients (row 16) is reached only in the ``dma`` unit
+test. The ABORT sweep across the last token write and the status write was run
+by hand (``--abort-after`` from 15,762 to 15,796 in the case of row 13). Only
+row 13's test is in the list, because ``--abort-after`` always expects
+ABORTED, and the runs that end with OK would fail on that expectation alone.

@@ -354,7 +354,7 @@ at the write all failed on the drain check. With 8 cycles in place of 100 the
 16 tests tried passed, so in those the status write comes more than 8 cycles
 after the last read beat.
 The review of the later architecture changes (``design_review.rst``) added
-79 abort tests. The 78 of them that must pass took at most 316 cycles, and
+81 abort tests. The 80 of them that must pass took at most 316 cycles, and
 ``abort_after_job_end`` is expected to fail.
 
 The scoreboard also counts, from the write responses, the tokens and rows of

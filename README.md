@@ -126,12 +126,12 @@ Test inputs that the project writes are in
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (293 tests before the review of the later architecture changes added 89, which ran in the plain build and passed except `abort_after_job_end`, see Known issues), with write strobes, every K/V line, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (293 tests before the review of the later architecture changes added 98, which ran in the plain build and passed except `abort_after_job_end`, see Known issues), with write strobes, every K/V line, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
 | Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
 | The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
-| Abort to idle with the status written | 2,000 cycles | 503 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 103 measured aborts of the 104 tests that `run_top.py -k abort` selected before the review of the later architecture changes, whose 78 passing abort tests took at most 316 cycles, with every abort also checked by `sn_cmd_abort_chk` | `make test` (`abort_*`, `abort_on_*`) |
+| Abort to idle with the status written | 2,000 cycles | 503 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 103 measured aborts of the 104 tests that `run_top.py -k abort` selected before the review of the later architecture changes, whose 80 passing abort tests took at most 316 cycles, with every abort also checked by `sn_cmd_abort_chk` | `make test` (`abort_*`, `abort_on_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
