@@ -126,7 +126,7 @@ Test inputs that the project writes are in
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (293 tests), with write strobes, every K/V line, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
+| Logits and tokens equal to the model | every one | every one in the top-level list (293 tests before the review of the later architecture changes added 98, which ran in the plain build and passed except `abort_after_job_end`, see Known issues), with write strobes, every K/V line, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
 | Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
@@ -207,3 +207,4 @@ head_sample a core utilization of 20%, with which its floorplan passes.
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
 | K/V record checks | The K/V lines that a job must leave follow the spill rules of the job loop in `doc/architecture.rst`. The interface specification says that a cached step may reuse records, that each line is written at most once per job with its final record, and which records a BAD_TOKEN or BAD_TRIT job may leave, but not which rows a step spills, so an engine that met it with other spills would fail these checks. The memory model checks every K/V write as it is taken. Every record of an aborted job may keep its fill, since the model cannot tell which steps completed. After a bus error only the records of the step that stopped and of later steps may. After BAD_TRIT the records of the layers before the faulting matrix may keep their fill, because a write queued inside the engine at the fault may be dropped, so an engine that dropped every queued spill there would still pass. The write-once rule is kept by address, so it would misfire if two jobs shared a K/V buffer, which no test does. The padding after the maxima is never checked, because the specification gives it no value. No test checks that a K/V write never overlaps a K/V read still in flight, because the specification states no such rule |
 | Spill and F store at the ports | The `kv_spill_ffn_*` tests hold the write channel off so that the FFN phase waits on a spill, but the ports cannot show how close the first F store write comes to the spill's done. They catch a missing or much shortened wait, not one a few cycles short, which rests on the sequencer proof and on `a_f_store_outside_spill`. A decode spill below D = 512 fits in the write bursts that `sn_dma` collects and cannot be held open from the bus, so the cut build never holds a decode spill open |
+| ABORT after a job's own end | `abort_after_job_end` is expected to fail, and fails. Its ABORT is written while `BUSY` reads 1, after the last token write has its response and 10 cycles before the status write goes out. The job ends with OK, and the test expects ABORTED. `doc/interface.rst` (Where requests meet) leaves the outcome free from the issue of the last data write to the issue of the status write, so the test's expectation is stricter than the specification there, and `gen_case.py --abort-after` cannot express a free outcome (`doc/design_review.rst`, row 13). No data is lost and the ring does not hang |
