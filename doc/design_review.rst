@@ -203,7 +203,7 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
        job's own code once its status write is on AW. The test still
        expects ABORTED, because ``gen_case.py --abort-after`` cannot
        express a free outcome, so it stays in and fails.
-     - ``abort_after_job_end`` (expected to fail), ``meet_abort_at_end``
+     - ``abort_after_job_end`` (expected to fail)
    * - 14
      - None found. The fill waits on ``wr_idle`` through a flop in
        ``sn_cmd_layer``. Cases: the last spill beat taken in cycle t, the
