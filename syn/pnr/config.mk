@@ -78,9 +78,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan
-# The sampler's exponent table is a 2048x39 macro 166.6 um tall, longer than
-# the side of a 40% core of head_sample, so that unit gets a lower utilization.
+# The exponent tables of the sampler and of the attention weight sit in
+# macros 166.6 um tall, longer than the side of a 40% core of head_sample or
+# att, so those units get a lower utilization.
 CORE_UTILIZATION_head_sample = 20
+CORE_UTILIZATION_att = 20
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.60
 
