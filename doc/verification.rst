@@ -3192,6 +3192,14 @@ machine. Slack is in ps after detailed route at the 2,220 ps clock.
      - +25.5
      - 0
      - Pass
+   * - head_sample
+     - 27,598
+     - +69.6
+     - +25.5
+     - +652.0
+     - +40.6
+     - 0
+     - Pass
    * - spm_kv
      - 23,764
      - +51.1
@@ -3218,8 +3226,12 @@ those units. The whole dma run took 2 hours 25 minutes, 105 minutes of it in
 detailed route at a peak of 11 GB. nrm_scale took 28 minutes and rnd_vdiv
 33. The spm_kv run took 2 hours 14 minutes on four cores, 97 minutes of it in
 detailed route, and peaked at 8.9 GB. It ran on this tree's RTL of the K/V
-bank, while simulations and proofs shared the machine. wld, att, ffn, head,
-head_sample, rope, rnd, nrm and spm have not been laid out.
+bank, while simulations and proofs shared the machine. head_sample ran on
+this tree at a core utilization of 20%, with five cores beside simulations
+and proofs. Its run was stopped once after clock tree synthesis when the
+machine's processes were ended, and resumed from there. The resumed part took
+1 hour 50 minutes, most of it in detailed route, and peaked at 12.8 GB. wld,
+att, ffn, head, rope, rnd, nrm and spm have not been laid out.
 
 Port paths
 ~~~~~~~~~~
