@@ -39,7 +39,7 @@ TOP_ARGS :=
 endif
 FORMAT_FILES := $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test perf accept mutants \
+.PHONY: all lint lint-verilator lint-slang lint-format test model-test unit unit-all top-test perf accept soak mutants \
   elab clean $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -113,6 +113,16 @@ perf:
 accept:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/accept_tests.txt --build-dir $(BUILD)/accept \
 	  --timeout 14400 -j $(JOBS)
+
+# Random jobs drawn from SOAK_SEED against the model, outside CI
+SOAK_SEED ?= 1
+SOAK_COUNT ?= 20
+
+soak:
+	@mkdir -p $(BUILD)/soak
+	$(PYTHON) dv/tests/soak.py --seed $(SOAK_SEED) --count $(SOAK_COUNT) --out $(BUILD)/soak/soak_tests.txt
+	$(PYTHON) dv/tests/run_top.py --tests $(BUILD)/soak/soak_tests.txt --build-dir $(BUILD)/soak \
+	  --seed $(SOAK_SEED) --timeout 3600 -j $(JOBS)
 
 # Elaboration: Yosys reads the whole design through slang and must find no
 # latch, combinational loop, undriven or multiply driven net. Each build is
