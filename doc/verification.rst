@@ -1847,6 +1847,116 @@ rnd and nrm, the scratchpad checker and the reset of the head's best index. It p
      - 428,401
      - 2
 
+Soak
+----
+
+``make soak`` runs random jobs that the fixed lists do not hold.
+``dv/tests/soak.py`` draws ``SOAK_COUNT`` tests (20 by default) from
+``SOAK_SEED`` (1 by default) in the format of the test lists, writes them to
+``build/soak/soak_tests.txt`` and runs them with ``run_top.py``, outside CI.
+The seed is also the ``+seed`` of every simulation, so each batch draws its own
+bus timing, and ``JOBS`` sets the workers. Every test is compared with the
+model like a test of the top-level list and runs under ``+counter_check``, so
+``CNT_BUSY``, ``STATUS``, ``RING_HEAD``, ``irq`` and ``CNT_CYCLES`` are checked
+as well.
+
+Every draw passes the descriptor checks of its build, and ``soak.py`` stops if
+one does not. One test in five runs on the cut build. H runs from 1 to 16 and L
+from 1 to 12. F is a multiple of 16 up to 1376 and V a multiple of 4 up to
+8192, and most draws take an odd multiple, so F is often not a multiple of 32
+and V not a multiple of 8. C is even from 2 to 256. P_ROPE equals C in half the
+draws and lies between C and 2C in the others, which is the only RoPE choice
+the descriptor offers. Wide heads come with one or two layers and long
+contexts with one or two heads, and a rough cycle estimate rejects draws above
+5M, so a test takes a few minutes at most.
+
+The jobs are greedy and sampled generation (with the four word sources),
+scoring, cached decode with ``--kv``, and rings of two or three jobs with mixed
+modes and contexts, rung once, once per job or around a full ring. Some scoring
+jobs set ``KV_EN``, which must be ignored. Half of the prompts slide the
+window, some from far beyond C (14 tests had P above 1,000, up to 62,536). The
+bus plusargs are drawn one by one: backpressure on every ready or on the writes
+alone, R gaps, read latency from 1 to 150 cycles with jitter, B delays, AW
+holds and random IDs. One test in twelve resets the engine in mid-traffic, and
+some move the buffers, set junk in unused descriptor bits and image containers,
+or use the ``stress`` profile.
+
+These batches ran with ``JOBS=2`` on the loaded machine. The cycles are the
+sums of ``METRIC cycles`` over the tests that passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Tests
+     - Passed
+     - Cycles
+     - Wall time
+   * - 1
+     - 100
+     - 100
+     - 22,064,388
+     - 13 min
+   * - 2
+     - 250
+     - 246
+     - 58,836,337
+     - 34 min
+   * - 3
+     - 200
+     - 200
+     - 46,315,387
+     - 35 min
+
+The 550 tests held 648 jobs, and the model ended every one of them with OK.
+They covered every H from 1 to 16 and every L from 1 to 12, F from 16 to 1376,
+V from 68 to 8136 and C from 2 to 256, with P_ROPE above C in 256 tests. 113
+ran on the cut build, 216 set ``KV_EN``, 66 were rings, 277 slid the window,
+42 reset the engine in mid-traffic and 360 had backpressure. Greedy
+generation appeared in 272 tests, sampled generation in 152 and scoring in
+181.
+
+The four failures of seed 2 are time-outs of the testbench, not mismatches.
+The host program waits for ``irq`` for the cycles that ``gen_case.py``
+estimates (``cycles_bound`` in ``meta.txt``), and all four are deep jobs with a
+narrow model. We ran each case again on a copy with longer waits, and each then
+passed with every expect line, every K/V line and ``CNT_BUSY`` equal to the
+model. The estimate is left as it is, so these tests fail until it is widened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shape (L, H, F, V, C, P_ROPE) and job
+     - Estimate
+     - Cycles of the job
+   * - ``soak_s2_026``
+     - 11, 1, 144, 356, 20, 24, cut build, sampled with ``--kv``, P = 39,
+       N = 5
+     - 410,340
+     - 497,039
+   * - ``soak_s2_038``
+     - 10, 1, 160, 380, 28, 32, cut build, sampled, P = 20, N = 2
+     - 173,260
+     - 195,975
+   * - ``soak_s2_128``
+     - 11, 2, 240, 132, 28, 30, cut build, greedy with ``--kv``, P = 30,
+       N = 6, ``+rd_lat=150``
+     - 1,049,744
+     - 1,250,131
+   * - ``soak_s2_198``
+     - 12, 2, 48, 284, 28, 45, sampled with ``--kv``, P = 31, N = 2,
+       ``+rd_lat=150``
+     - 291,616
+     - 327,884
+
+To see that a soak test can fail, we ran ``soak_s1_012`` (a ring of a sampled
+job with ``--kv`` and a scoring job) on three copies of its case. One had a bit
+of a logit flipped in ``expect.hex``, one had the ``busy_cycles`` of
+``meta.txt`` raised by one and one had a bit flipped in a K/V record line of
+``kv_expect.hex``. Each failed, on the expect line, on ``CNT_BUSY`` and on the
+K/V line.
+
 Mutants
 -------
 

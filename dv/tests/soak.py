@@ -165,9 +165,11 @@ def draw_test(rng, name):
             P = 2
         if N == 0 and any(mode != "score" for mode in modes):
             N = rng.randint(1, 6)
-        cycles = sum(job_cycles(shape, modes[i % len(modes)], P, N if modes[i % len(modes)] != "score"
-                                else 0, contexts[i % len(contexts)], kv)
-                     for i in range(jobs))
+        cycles = 0
+        for index in range(jobs):
+            mode = modes[index % len(modes)]
+            cycles += job_cycles(shape, mode, P, 0 if mode == "score" else N,
+                                 contexts[index % len(contexts)], kv)
         if cycles <= BUDGET:
             break
     else:
