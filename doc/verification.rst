@@ -2382,7 +2382,9 @@ The host program waits for ``irq`` for the cycles that ``gen_case.py``
 estimates (``cycles_bound`` in ``meta.txt``), and all four are deep jobs with a
 narrow model. We ran each case again on a copy with longer waits, and each then
 passed with every expect line, every K/V line and ``CNT_BUSY`` equal to the
-model. The estimate is left as it is, so these tests fail until it is widened.
+model. The estimate is left as it is. The four draws are in the top-level
+list with expect ``fail``, where they run with ``+seed=1``, and
+``make soak SOAK_SEED=2 SOAK_COUNT=250`` fails on them.
 
 .. list-table::
    :header-rows: 1

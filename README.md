@@ -102,6 +102,7 @@ make lint test elab
 | `make coverage-report` | The merge and checks of `make coverage` on the data that `make test COVERAGE=1` left, with no build or run of its own. It fails when a unit or a listed top-level test expected to pass left no data |
 | `make formal` | Every task of every `dv/formal/*.sby` (the divider, `sn_fifo`, the spill guard of `sn_spm`, the spill rules of the `sn_cmd` sequencer, both `sn_dma` paths, abort progress, and the bus clients of wld, head and spm kept quiet after a flush) must pass, every deliberate test bug in `dv/formal/planted.tsv` must make its task fail, the divider comparison runs in simulation over every 12-bit operand pair, and the start state of the fill abort proof must not depend on the first token |
 | `make mutants` | The mutant table, each row applied to a copy of the tree and run against its test |
+| `make soak` | Random top-level tests drawn by `dv/tests/soak.py` from `SOAK_SEED` (`SOAK_COUNT` of them, 20 by default), each compared with the model and the counters (outside CI; `JOBS` sets the workers) |
 | `make perf` | The performance measurements at the maximum shape (long, outside CI) |
 | `make accept` | The acceptance jobs of `dv/tests/accept_tests.txt` at the reference shape and three synthetic shapes up to the maximum (long, outside CI; `JOBS` sets the workers) |
 | `make synth` | ASAP7 synthesis of the full build through OpenROAD-flow-scripts, with each unit mapped on its own, and post-synthesis timing at the slow corner (`SYN_BUILD=cut` for the cut build; outside CI, see Known issues) |
@@ -204,6 +205,7 @@ at 12.8 GB. wld, att, ffn, head, rope, rnd, nrm and spm have not been laid out
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes every abort task. `dv/formal/abort_quiet.sby` proves that the real bus clients of wld, head and spm, like the harness units, never request after the flush cycle, and `sn_dma` keeps both idle flags low while it drains, so the harness misses no late request. The settle time of 4 cycles is not derived from anything, and a scratch run showed that it covers requests raised up to 3 cycles after the flush. Whether a job that ends without a fault needs it was not examined. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items inside functions evaluated from continuous assignments, so a few such items in `sn_wld_tbl`, `sn_spm` and `sn_ffn` count as missed although they run. They are counted as missed, not excluded |
 | Requests that meet | `doc/interface.rst` (Where requests meet) gives the outcome, or that the order is free, for each meeting point it lists, and `doc/verification.rst` (Requests that meet) maps each to its test. These have no test: an exact counter read while it counts, a clear of one `IRQ_STATUS` bit on the edge that sets the other, an `IRQ_ENABLE` write on the completion edge, an ABORT in the free-order window before the status write, a generated token read back by a later job mid-run and the single descriptor read (the testbench has no mid-run memory write), outputs overlapping a job's own inputs and a host writing a running job's buffers (the model cannot give the values), and two jobs sharing a K/V buffer. `meet_abort_at_end` accepts either outcome in every round of its ABORT sweep, and which one each round had is read from its log. The testbench's abort check expects `irq` through ERROR, so the sweep enables DONE, and `meet_chain` runs without the token, row and strobe checks of `results.txt` |
+| Interrupt wait of deep narrow jobs | The host program of a generated case waits for `irq` for the cycles that `gen_case.py` estimates. In `make soak` with seed 2, four jobs of 10 to 12 layers and one or two heads ran 12% to 21% past that estimate and failed on the wait, although each passed every check of the model when rerun with longer waits on a copy. They are in the top-level list as `soak_s2_*` with expect `fail`. Three other soak tests reached over 90% of the estimate (`doc/verification.rst`, Soak) |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. Every abort test checks `BUSY` and `CNT_CYCLES` exactly, but an aborted job's `CNT_BUSY` is only checked to lie between zero and the count of its fault-free run, because the specification bounds it and no more. No test writes `ABORT` between the take of a slot and its descriptor request. A failed status write on a job that otherwise ends OK is tested only on job 0 of two (`cnt_status_*`), never on the last job of a ring or on a job that faults with the counters checked. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
 | CI on two cores | The CI figures are from eight cores. A run on two cores was not measured to its end. At 142 minutes of CPU it cannot take less than 71 minutes there, and the formal stage then runs one task at a time |
