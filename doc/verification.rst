@@ -2697,12 +2697,19 @@ simulations together from 322 to 256 s of CPU, with the same cycles, and the
 line, branch and cover point figures of the CI run below are the same as
 before the change.
 
-A clean ``.ci/run`` with an empty HOME on this tree passed in 22 minutes 29 s
-of wall time and 8,510 s (142 minutes) of user plus system CPU, on the
-eight-core machine with 24 GB. A full-build ``make synth`` ran beside it the
-whole time, mostly on one core, so 16 GB were free at the start and the
-elaboration reads ran one at a time. The table gives what each stage
-reported.
+A clean ``.ci/run`` with an empty HOME on this tree's RTL, tests and proofs
+(the list without the four ``soak_s2_*`` draws) passed in 51 minutes 55 s of
+wall time and 11,296 s (188 minutes) of user plus system CPU, on the
+eight-core machine with 24 GB. The detailed route of the att layout, with
+five threads, and two acceptance simulations ran beside it the whole time, so
+22 GB were free at the start and the elaboration reads ran one at a time.
+Both figures are above the targets of 30 minutes and 160 minutes. On an
+earlier tree, whose list held 293 tests, the same run took 22 minutes 29 s
+and 8,510 s beside a synthesis run on one core. The 119 tests added since
+then, and the counter checks now on in every abort test, took the top-level
+CPU from 2,274 to 3,445 s. The formal stage grew by its three new tasks and
+planted row, about 100 s, and the rest of each stage's growth came with the
+heavier load. The table gives what each stage reported.
 
 .. list-table::
    :header-rows: 1
@@ -2712,34 +2719,35 @@ reported.
      - CPU (s)
      - Result
    * - ``lint``
-     - 1
+     - 3
      - not reported
      - passed
    * - ``formal``
-     - 13
-     - 3,110 for the tasks and planted rows, as the runner counts them
-     - 40 of 40 tasks, 23 of 23 planted rows caught, ``formal-sim`` and
+     - 17
+     - 3,796 for the tasks and planted rows, as the runner counts them
+     - 43 of 43 tasks, 24 of 24 planted rows caught, ``formal-sim`` and
        ``formal-start`` passed
    * - ``elab``
-     - 22
+     - 48
      - not reported
      - four reads passed, one at a time
    * - ``tests``
-     - 22
-     - 2,274 for the top-level builds, cases and simulations, 1,026 for the
+     - 52
+     - 3,445 for the top-level builds, cases and simulations, 1,515 for the
        mutant rows
-     - model tests, 12 units, 293 of 293 top-level tests, coverage 97.9% of
-       3,792 lines and 96.5% of 1,851 branches with 24 of 24 cover points,
-       31 mutant rows (29 killed, 1 equivalent, 1 waived)
+     - model tests, 12 units, 411 of 412 top-level tests passed and
+       ``abort_after_job_end`` failed as expected, coverage 97.9% of 3,792
+       lines and 96.5% of 1,851 branches with 24 of 24 cover points, 31
+       mutant rows (29 killed, 1 equivalent, 1 waived)
 
-The other 2,100 s or so of the whole went to lint, the model and unit tests,
+The other 2,540 s or so of the whole went to lint, the model and unit tests,
 the elaboration reads, the coverage merge, and the divider simulation and
 start check of ``make formal``. A run on two cores was not measured to its
-end. At 142 minutes of CPU it cannot take less than 71 minutes there, and the
-formal stage then runs one task at a time. The coverage figures of
-``make coverage-report`` were not compared with a run of ``make coverage`` on
-this tree. Both merge the data of the same build commands and seeds, but the
-check was not run.
+end. At 188 minutes of CPU it
+cannot take less than 94 minutes there, and the formal stage then runs one
+task at a time. The coverage figures of ``make coverage-report`` were not
+compared with a run of ``make coverage`` on this tree. Both merge the data of
+the same build commands and seeds, but the check was not run.
 
 The runner's 900 s limit on a mutant row used to count the unit's build, and
 with the machine under a load near 20, row 3 (``cmd``) ran out of time in its
@@ -3721,8 +3729,8 @@ after 231,988 cycles and a wrong status block.
 The att and tmx netlists did not reach a test run. The att synth step spent
 about 73 of its 84 minutes in ABC, mapping some 873,000 logic nodes. Its
 Verilator build was stopped by hand after 17 minutes for lack of time,
-while Verilator was still converting the design with 5.8 GB in use and had
-not yet written any C++. The tmx synth step was stopped after 71 minutes,
+while Verilator was still converting the design with 5.8 GB in use, before
+it had written any C++. The tmx synth step was stopped after 71 minutes,
 18 of them in ABC on some 303,000 logic nodes, so tmx has no netlist.
 
 On this tree we tried to shorten the att synth step with the flow's ABC area

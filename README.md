@@ -127,20 +127,20 @@ Test inputs that the project writes are in
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits and tokens equal to the model | every one | every one in the top-level list (293 tests before the review of the later architecture changes added 98, which ran in the plain build and passed except `abort_after_job_end`, see Known issues), with write strobes, every K/V line, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. This tree ran the list in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
+| Logits and tokens equal to the model | every one | every one in the top-level list of 412 tests that CI ran on this tree's RTL, except `abort_after_job_end`, which is expected to fail (see Known issues), with write strobes, every K/V line and every K/V write as it is taken, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. The list now also holds four `soak_s2_*` draws, expected to fail on the testbench's interrupt wait, which ran and failed as expected outside that run. The list ran in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
 | Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
 | The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
-| Abort to idle with the status written | 2,000 cycles | 536 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 105 measured aborts of the 106 tests that `run_top.py -k abort` selects, with every abort also checked by `sn_cmd_abort_chk` | `make test` (`abort_*`, `abort_on_*`) |
+| Abort to idle with the status written | 2,000 cycles | 536 cycles at most (`abort_on_kv_spill_gaps`), measured at the ports by the testbench over the 187 measured aborts of the 189 tests that `run_top.py -k abort` selects (`audit_reset_abort_drain` resets the engine first, and the ABORT of `abort_after_job_end` ends its job with OK), with every abort also checked by `sn_cmd_abort_chk` | `make test COVERAGE=1` (`abort_*`, `abort_on_*`) |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
 | RTL lines covered by the top-level list and unit tests | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, then `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, then `make coverage-report` |
-| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 40 of 40 tasks pass in eight groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop), 23 of 23 deliberate test bugs fail their task, and the divider simulation and the start check pass. In the CI run of this tree, with 4 jobs beside the other stages, `make formal` took 13 minutes | `make formal` |
+| Formal proofs at small sizes (ordering, ownership, nothing lost or duplicated, bounded progress) | every task passes and every deliberate test bug fails its task | 43 of 43 tasks pass in nine groups (divider, FIFO, spill guard, sequencer spill rules, DMA read path, DMA write path, abort progress, aborts in the job loop, bus clients quiet after a flush), 24 of 24 deliberate test bugs fail their task, and the divider simulation and the start check pass. In the CI run of this tree, with 4 jobs beside the other stages, `make formal` took 17 minutes | `make formal` |
 | Mutants | every row killed, proved equivalent or waived with a reason (at most two) | 31 rows: 29 killed (row 32 by the top-level test `kv_spill_ffn_aw_hold_l1`), 1 proved equivalent by eqy, 1 waived | `make mutants` |
-| Clean `.ci/run` with an empty HOME | at most 30 minutes of wall time on eight cores and 160 minutes of user plus system CPU | 22 minutes 29 s and 142 minutes (8,510 s) on eight cores with 24 GB, with a full-build synthesis sharing the machine | `.ci/run` |
+| Clean `.ci/run` with an empty HOME | at most 30 minutes of wall time on eight cores and 160 minutes of user plus system CPU | 51 minutes 55 s and 188 minutes (11,296 s) on eight cores with 24 GB, with the detailed route of a layout and two acceptance simulations sharing the machine (see Known issues) | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +192.3 ps, no failing endpoint (2,727,484 cells, 171 macros), on a tree whose product RTL is this one's | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from an earlier tree, before the RAM wrapper's mapping by full-build size. Not run again | `make synth SYN_BUILD=cut` |
 | Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv and head_sample pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other eight pieces were not laid out | `make pnr UNIT=name` |
@@ -208,7 +208,7 @@ at 12.8 GB. wld, att, ffn, head, rope, rnd, nrm and spm have not been laid out
 | Interrupt wait of deep narrow jobs | The host program of a generated case waits for `irq` for the cycles that `gen_case.py` estimates. In `make soak` with seed 2, four jobs of 10 to 12 layers and one or two heads ran 12% to 21% past that estimate and failed on the wait, although each passed every check of the model when rerun with longer waits on a copy. They are in the top-level list as `soak_s2_*` with expect `fail`. Three other soak tests reached over 90% of the estimate (`doc/verification.rst`, Soak) |
 | Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. Every abort test checks `BUSY` and `CNT_CYCLES` exactly, but an aborted job's `CNT_BUSY` is only checked to lie between zero and the count of its fault-free run, because the specification bounds it and no more. No test writes `ABORT` between the take of a slot and its descriptor request. A failed status write on a job that otherwise ends OK is tested only on job 0 of two (`cnt_status_*`), never on the last job of a ring or on a job that faults with the counters checked. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
-| CI on two cores | The CI figures are from eight cores. A run on two cores was not measured to its end. At 142 minutes of CPU it cannot take less than 71 minutes there, and the formal stage then runs one task at a time |
+| CI time | The clean `.ci/run` of this tree took 51 minutes 55 s and 188 minutes of CPU, above the targets of 30 and 160 minutes. It ran beside the five threads of a detailed route and two acceptance simulations. The same run on an earlier tree with 293 tests took 22 minutes 29 s and 142 minutes beside a synthesis on one core. The 119 tests added since then and the counter checks of every abort test took the top-level CPU from 2,274 to 3,445 s, and the run was not repeated on an idle machine. A run on two cores was not measured to its end. At 188 minutes of CPU it cannot take less than 94 minutes there, and the formal stage then runs one task at a time |
 | CI runs the coverage builds only | CI does not run a plain `make test`. The memory model draws its bus timing from a splitmix64 generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. That generator gave every test with random bus timing new stimulus. All 293 tests passed with it in the coverage builds of the CI run, and the first 50 in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows took 1,026 s of CPU in the CI run of this tree. In the runs of `doc/verification.rst` (Mutants) the two `cmd` rows took 6.6 minutes and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
