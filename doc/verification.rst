@@ -2636,9 +2636,9 @@ the first 50 tests ran the same job cycles and the same total cycles in the
 plain and the coverage builds, with the same verdicts. With ``+seed=2`` the
 two ``tb_stub`` tests ran 128 and 109 job cycles against 137 and 102 at the
 default seed, so the draws do follow ``+seed``. Note that the new generator
-gave every test with random bus timing new stimulus. All 293 tests of the
-list passed with it in the coverage builds of the CI run below, and the first
-50 in the plain builds.
+gave every test with random bus timing new stimulus. In the CI run below 411 of the 412 tests passed with it in the coverage
+builds, with ``abort_after_job_end`` failing as expected, and on an earlier
+tree the first 50 passed in the plain builds.
 
 The table gives the user plus system CPU of the top-level runs on an earlier
 tree, whose list held 292 tests, measured with ``run_top.py`` on the shared
