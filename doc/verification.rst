@@ -2231,15 +2231,13 @@ tests so that they can run in parallel. Scoring at C = 256 needs a prompt of
 scoring jobs keep the maximum image with a smaller C in the descriptor, so
 their windows end at 64 and 80 (C = 64) and at 16, 24 and 32 (C = 16).
 
-The last run passed all 18 tests of the list as it was then in 81 minutes
-with ``JOBS=3``. The machine was heavily loaded by other flows for the first 50
-minutes, and the three longest tests took about 52 minutes each.
-``acc_max_score_c64`` was added later and passed on its own in 46 minutes, at
-9,800 cycles a second of wall time on the loaded machine.
-``acc_max_score_c256`` later ran on its own on the previous tree, whose RTL
-differs from this one only in the layout-only parameters of the scratchpad,
-rnd and nrm, the scratchpad checker and the reset of the head's best index. It passed in 102 minutes, with
-82,491,598 cycles, 1,161,294,416 bytes read and 8,388,624 written.
+``make accept JOBS=2`` passed all 20 tests of the list on this tree's RTL in
+2 hours 42 minutes. The detailed routes of two layouts, the proofs and
+simulations of other checks, and for its last hour a CI run shared the
+machine, so the minutes below are long. ``acc_max_score_c256`` wrote 256
+logits rows from one window in 82,491,598 cycles, the same count as on the
+previous tree. The other jobs ran up to a few hundred cycles apart from the
+runs on earlier trees, whose RTL and memory model differ from this one.
 
 .. list-table::
    :header-rows: 1
@@ -2248,64 +2246,64 @@ rnd and nrm, the scratchpad checker and the reset of the head's best index. It p
      - Cycles of the last job
      - Minutes
    * - ``acc_max_kv_slide``
-     - 26,843,371
-     - 54
+     - 26,844,172
+     - 37
    * - ``acc_max_greedy_slide``
-     - 25,744,584
-     - 52
+     - 25,745,239
+     - 28
    * - ``acc_l6_score``
-     - 27,111,963
-     - 52
+     - 27,112,150
+     - 32
    * - ``acc_max_score_c256``
      - 82,491,598
-     - 102
+     - 98
    * - ``acc_max_score_c64``
-     - 26,962,972
-     - 46
+     - 26,963,167
+     - 38
    * - ``acc_max_score_c16``
-     - 11,412,923
-     - 13
+     - 11,413,184
+     - 14
    * - ``acc_max_sampled_extreme``
-     - 3,067,840
-     - 8
+     - 3,068,104
+     - 10
    * - ``acc_max_sampled_xorshift``
-     - 3,067,841
-     - 4
-   * - ``acc_max_sampled_boundary``
-     - 3,067,846
-     - 4
-   * - ``acc_l6_greedy_slide``
-     - 9,932,293
-     - 11
-   * - ``acc_l6_kv_slide``
-     - 7,359,558
-     - 8
-   * - ``acc_l6_sampled``
-     - 1,481,153
+     - 3,068,105
      - 6
+   * - ``acc_max_sampled_boundary``
+     - 3,068,110
+     - 5
+   * - ``acc_l6_greedy_slide``
+     - 9,932,757
+     - 12
+   * - ``acc_l6_kv_slide``
+     - 7,360,136
+     - 9
+   * - ``acc_l6_sampled``
+     - 1,481,336
+     - 8
    * - ``acc_h7_greedy_slide``
-     - 3,355,401
+     - 3,355,755
      - 4
    * - ``acc_h7_kv_slide``
-     - 2,142,786
-     - 2
+     - 2,143,194
+     - 3
    * - ``acc_h7_score``
-     - 4,575,396
+     - 4,575,486
      - 5
    * - ``acc_h7_sampled``
-     - 589,527
-     - 2
+     - 589,674
+     - 3
    * - ``acc_ref_greedy_slide``
-     - 1,454,217
-     - 1
+     - 1,454,664
+     - 2
    * - ``acc_ref_kv_slide``
-     - 1,089,517
+     - 1,090,064
      - 1
    * - ``acc_ref_score``
-     - 640,339
+     - 640,490
      - 1
    * - ``acc_ref_sampled``
-     - 428,401
+     - 428,708
      - 2
 
 Soak

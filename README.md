@@ -128,7 +128,7 @@ Test inputs that the project writes are in
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Logits and tokens equal to the model | every one | every one in the top-level list of 412 tests that CI ran on this tree's RTL, except `abort_after_job_end`, which is expected to fail (see Known issues), with write strobes, every K/V line and every K/V write as it is taken, `STATUS`, `irq` and `CNT_CYCLES` to the cycle also checked. The list now also holds four `soak_s2_*` draws, expected to fail on the testbench's interrupt wait, which ran and failed as expected outside that run. The list ran in the coverage builds that CI uses. The plain builds of `make test` did not run the whole list on this tree, and they draw the same bus timing as the coverage builds (see Known issues) | `make test COVERAGE=1` |
-| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 18 of 18 jobs at the four shapes passed on an earlier tree, before the layout-only parameters, the registered scratchpad readies and the ffn and nrm queues, and `acc_max_score_c64` passed on its own on that tree. `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles) passed on its own on the previous tree. `make accept` has not been run whole on this tree | `make accept` |
+| Acceptance at the reference shape and three synthetic shapes up to the maximum | every logit and token | 20 of 20 tests at the four shapes passed on this tree's RTL, among them `acc_max_score_c256` (256 logits rows at the maximum shape, 82,491,598 cycles). The whole run took 2 hours 42 minutes with two workers on the shared machine | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256 and the maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cycles of a cached decode token over its bytes at 16 per cycle, maximum shape, 150-cycle memory, full window of 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `decode_max_w256_gen1_kv`) |
 | The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `decode_max_gen1_kv`) |
@@ -145,7 +145,7 @@ Test inputs that the project writes are in
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from an earlier tree, before the RAM wrapper's mapping by full-build size. Not run again | `make synth SYN_BUILD=cut` |
 | Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv and head_sample pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other eight pieces were not laid out | `make pnr UNIT=name` |
 
-The `make perf` figures come from one run of all seven jobs on this tree's RTL (35 minutes with two workers beside a layout), which gave the same figures as the run on the previous tree. The `make accept` figures are from earlier trees.
+The `make perf` figures come from one run of all seven jobs on this tree's RTL (35 minutes with two workers beside a layout), which gave the same figures as the run on the previous tree.
 
 The decode figure is the difference between a job of one step and a job of two
 steps with the same cached prefill, so it holds the second step alone. At the
@@ -201,7 +201,7 @@ at 12.8 GB. wld, att, ffn, head, rope, rnd, nrm and spm have not been laid out
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` of the full build ran on this tree's product RTL, and its per-unit cells and flops are in `doc/verification.rst` (Synthesis and layout). The cut build was not synthesized again, so its per-unit figures are not recorded |
 | Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Before its first flow call each layout target stamps the unit's flow variables and the content of its config, SDC and RTL, and when the stamp changes it removes that unit's results of that size, so every stage runs again. A new release of the flow, its tools or the platform, and a flow variable that the config does not set, are not in the stamp, so after such a change the unit's `build/pnr` folders must still be removed by hand. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
 | RMSNorm at D other than 128 | The rule u = R(8·ΣX², H) + 4295 is settled in the specification and built in the model and in `sn_nrm` (`doc/design_review.rst`, rows 10 and 12). It is this block's reading of the contract, and the model owners have not confirmed it |
-| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 102 minutes on its own. The whole list has not run on this tree |
+| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short. Greedy generation and cached decode slide once and the sampled jobs run 3 steps from an 8-token prompt. Scoring at C = 256 (`acc_max_score_c256`, 256 rows from one window) took 98 minutes in the run of this tree |
 | Abort proof windows | The abort proofs of `make formal` are bounded and small: C 4, H 1, a slave that answers at once (or within 1 and 2 cycles for aborts in the descriptor fetch), aborts after the descriptor only in steps 12 and 13, aborts in the fetch up to step 12, and flushes of `sn_dma` up to step 6. Inside the job loop they take only aborts in the first three cycles of the first matmul, attend, spill, fill or logits row of a one-layer job, which runs in its fastest form up to that cycle with OKAY responses and no unit faults. Later aborts in the loop, aborts in its other steps (table load, embeds, norms, token reads and writes), and other shapes and memory latencies rest on the simulation checker `sn_cmd_abort_chk` for the 2,000-cycle figure. A drain with no settle time in `R_DRAIN` still passes every abort task. `dv/formal/abort_quiet.sby` proves that the real bus clients of wld, head and spm, like the harness units, never request after the flush cycle, and `sn_dma` keeps both idle flags low while it drains, so the harness misses no late request. The settle time of 4 cycles is not derived from anything, and a scratch run showed that it covers requests raised up to 3 cycles after the flush. Whether a job that ends without a fault needs it was not examined. Each loop proof starts three steps before its phase from the state that Yosys simulates for the steps before, with the free inputs at x, so it rests on that simulation being conservative, which was tried on small designs for only some of the cell kinds. There the head's first token is held odd, and the start state frees the five registers that hold it. `make formal-start` checks that every other token but EOS gives the same start for the fill, the only phase that comes after a token. In the loop tasks the spm client reads only during a fill and writes only during a spill, as `sn_spm_spill` does. The covers from reset still run the whole job, and on a heavily loaded machine the logits cover took 798 s of wall time, close to the 900 s limit of `make formal` |
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items inside functions evaluated from continuous assignments, so a few such items in `sn_wld_tbl`, `sn_spm` and `sn_ffn` count as missed although they run. They are counted as missed, not excluded |
 | Requests that meet | `doc/interface.rst` (Where requests meet) gives the outcome, or that the order is free, for each meeting point it lists, and `doc/verification.rst` (Requests that meet) maps each to its test. These have no test: an exact counter read while it counts, a clear of one `IRQ_STATUS` bit on the edge that sets the other, an `IRQ_ENABLE` write on the completion edge, an ABORT in the free-order window before the status write, a generated token read back by a later job mid-run and the single descriptor read (the testbench has no mid-run memory write), outputs overlapping a job's own inputs and a host writing a running job's buffers (the model cannot give the values), and two jobs sharing a K/V buffer. `meet_abort_at_end` accepts either outcome in every round of its ABORT sweep, and which one each round had is read from its log. The testbench's abort check expects `irq` through ERROR, so the sweep enables DONE, and `meet_chain` runs without the token, row and strobe checks of `results.txt` |
