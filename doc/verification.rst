@@ -3310,6 +3310,14 @@ machine. Slack is in ps after detailed route at the 2,220 ps clock.
      - +25.5
      - 0
      - Pass
+   * - att
+     - 30,914
+     - +115.7
+     - +58.8
+     - +442.9
+     - +6.5
+     - 0
+     - Pass
    * - head_sample
      - 27,598
      - +69.6
@@ -3348,8 +3356,17 @@ bank, while simulations and proofs shared the machine. head_sample ran on
 this tree at a core utilization of 20%, with five cores beside simulations
 and proofs. Its run was stopped once after clock tree synthesis when the
 machine's processes were ended, and resumed from there. The resumed part took
-1 hour 50 minutes, most of it in detailed route, and peaked at 12.8 GB. wld,
-att, ffn, head, rope, rnd, nrm and spm have not been laid out.
+1 hour 50 minutes, most of it in detailed route, and peaked at 12.8 GB. att
+ran on this tree at 20% as well, because its exponent table sits in the same
+166.6 um macro. Its stages up to clock tree synthesis ran beside the
+head_sample route, and from global route it took 1 hour 23 minutes with five
+cores and peaked at 13.6 GB. Its check lists two paths from an input port to
+an output port, from ``rst_n`` to ``op.ready`` and to ``vdiv.rsp_ready``,
+which keep those readies low in reset. They meet the budget of the unit SDC
+by 190.7 ps or more. ``make pnr-ports`` leaves ``rst_n`` out, and an OpenSTA
+run of its script with ``rst_n`` left in found these two pairs on the
+synthesized att, at 162.8 and 137.9 ps against 666 ps. wld, ffn, head, rope,
+rnd, nrm and spm have not been laid out.
 
 Port paths
 ~~~~~~~~~~

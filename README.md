@@ -143,7 +143,7 @@ Test inputs that the project writes are in
 | Clean `.ci/run` with an empty HOME | at most 30 minutes of wall time on eight cores and 160 minutes of user plus system CPU | 51 minutes 55 s and 188 minutes (11,296 s) on eight cores with 24 GB, with the detailed route of a layout and two acceptance simulations sharing the machine (see Known issues) | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC corner, 2,220 ps clock (450 MHz) | at least 0 | +192.3 ps, no failing endpoint (2,727,484 cells, 171 macros), on a tree whose product RTL is this one's | `make synth` |
 | The same for the cut build | at least 0 | +464 ps, no failing endpoint (3.06 million cells, 49 macros), from an earlier tree, before the RAM wrapper's mapping by full-build size. Not run again | `make synth SYN_BUILD=cut` |
-| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv and head_sample pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other eight pieces were not laid out | `make pnr UNIT=name` |
+| Unit place and route at the layout sizes, WC and BC corners | every unit routed with no DRC and no negative slack | csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample and att pass; tmx met setup and hold after global route, but its detailed route ran out of memory (table under Place and route); the other seven pieces were not laid out | `make pnr UNIT=name` |
 
 The `make perf` figures come from one run of all seven jobs on this tree's RTL (35 minutes with two workers beside a layout), which gave the same figures as the run on the previous tree.
 
@@ -170,13 +170,14 @@ router's violations.
 | dma | 2 of 4 data words | 31,791 | +265.4 | +56.9 | +560.7 | +42.1 | 0 | `make pnr UNIT=dma` |
 | nrm_scale | the RMS scale of nrm, whole | 14,043 | +399.4 | +39.0 | +959.4 | +23.4 | 0 | `make pnr UNIT=nrm_scale` |
 | rnd_vdiv | the vector divider of rnd, 1 of 8 lanes | 13,171 | +241.3 | +24.0 | +709.5 | +25.5 | 0 | `make pnr UNIT=rnd_vdiv` |
+| att | one head of four lanes, at 20% core utilization | 30,914 | +115.7 | +58.8 | +442.9 | +6.5 | 0 | `make pnr UNIT=att` |
 | head_sample | the sampler of head, whole, at 20% core utilization | 27,598 | +69.6 | +25.5 | +652.0 | +40.6 | 0 | `make pnr UNIT=head_sample` |
 | spm_kv | the K/V bank of spm, C 16, 32 of 128 codes of a line | 23,764 | +51.1 | +102.3 | +444.9 | +31.4 | 0 | `make pnr UNIT=spm_kv` |
 | tmx | 3 of 64 tile rows | 36,438 (synthesis) | +37.0 after global route | no violation after global route | not reached | not reached | not finished | `make pnr UNIT=tmx` |
 
 The csr, cmd, dma, nrm_scale, rnd_vdiv, tmx and spm_kv runs were made on
 earlier commits whose RTL of those units is the same as this tree's, and the
-head_sample run on this tree.
+head_sample and att runs on this tree.
 The spm_kv run took 2 hours 14 minutes with four cores and peaked at 8.9 GB.
 The dma detailed route took 105 minutes and peaked at 11 GB on the shared
 machine. The tmx detailed route was stopped by the machine's out-of-memory
@@ -188,15 +189,20 @@ utilization gives. `syn/pnr/config.mk` gives head_sample, and att, whose
 exponent tables sit in the same macro, a core utilization of 20%. The
 head_sample run at 20% was stopped once after clock tree synthesis and resumed
 from there. The resumed part took 1 hour 50 minutes with five cores and peaked
-at 12.8 GB. wld, att, ffn, head, rope, rnd, nrm and spm have not been laid out
-(see Known issues).
+at 12.8 GB. The att run took 1 hour 23 minutes from global route, after its
+earlier stages had run beside the head_sample route, and peaked at 13.6 GB. Its
+check reports two paths from an input port to an output port, from `rst_n` to
+`op.ready` and to `vdiv.rsp_ready`, which hold the readies low in reset. They
+have +190.7 ps or more against the budget of the unit SDC, and `make pnr-ports`
+leaves `rst_n` out, so it does not list them. wld, ffn, head, rope, rnd, nrm
+and spm have not been laid out (see Known issues).
 
 ## Known issues
 
 | Item | Reason |
 | --- | --- |
-| Clock after layout | The 450 MHz figure of the whole engine is after synthesis only. The full build meets it with +192.3 ps on this tree's product RTL, and the cut build's figure comes from an earlier tree (see Measured results). After layout, csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv and head_sample meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
-| Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv and head_sample. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, att, ffn, head, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but have not been laid out. A layout of about 30,000 cells took up to two and a half hours on the shared machine and peaked near 13 GB, and only one runs at a time. att keeps one head of four lanes (27,438 cells). Two heads of two lanes came to 29,846 cells on this tree (41,773 on an earlier one), but gave each first-level adder of a score only two different products |
+| Clock after layout | The 450 MHz figure of the whole engine is after synthesis only. The full build meets it with +192.3 ps on this tree's product RTL, and the cut build's figure comes from an earlier tree (see Measured results). After layout, csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample and att meet 2,220 ps at WC and BC as single units (see Place and route), and the other units have no timing after layout |
+| Place and route | `make pnr` passes for csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample and att. The first tmx run met setup (+37 ps at WC) and hold after global route, but its detailed route was killed at 14.4 GB when the machine ran out of memory. wld, ffn, head, rope, rnd, nrm and spm have their layout sizes and pass the port and X checks, but have not been laid out. A layout of about 30,000 cells took up to two and a half hours on the shared machine and peaked near 13 GB, and only one runs at a time. att keeps one head of four lanes (27,438 cells). Two heads of two lanes came to 29,846 cells on this tree (41,773 on an earlier one), but gave each first-level adder of a score only two different products |
 | Layout sizes are not the product in every path | The layout-only parameters keep every pipeline stage and adder width of a built lane, but where lanes meet in a tree (the nrm sum of squares and maxima, the rnd head maximum, the second adder level of the head dot) the nodes fed only by removed lanes fold away, and wide selects shrink with the lanes (the 64:1 drain mux of tmx, the select in front of the att divider numerator, the dma realigner shift). In att the eight first-level sums of a score are equal, so synthesis folds its second adder level into a shift. The scratchpad, rnd and nrm are split for layout: the K/V bank (`spm_kv`), the rnd vector divider (`rnd_vdiv`) and the nrm RMS scale (`nrm_scale`) are laid out alone. No layout holds a whole path across such a cut, since each side gets half the cycle at its ports (the `nrm_scale` sum and valid inputs get the delay of a flop output, as in the product), and in the nrm layout the root takes the unscaled sum. No simulation runs with a layout parameter below its product value (`doc/verification.rst`, Unit layout) |
 | Cut build not synthesized again | The cut build counted more cells than the full one (3.06 million against 2.69 million) because the RAM wrapper built its shrunken arrays from flops. The wrapper maps by the array's size in the full build, which takes the wrapper's flop bits of the cut build from 99,540 to 15,572 and its macros from 49 to 89, counted from the elaborated arrays. `make synth` of the full build ran on this tree's product RTL, and its per-unit cells and flops are in `doc/verification.rst` (Synthesis and layout). The cut build was not synthesized again, so its per-unit figures are not recorded |
 | Netlist checks | On this tree `make pnr-xcheck` and `make pnr-ports` passed for wld, tmx, att, head, rope, rnd, head_sample, nrm and ffn at their layout sizes, with no port pair, and `make pnr-xcheck` also for spm and spm_kv. csr, cmd and dma passed `make pnr-xcheck` on the previous tree, and rnd_vdiv and nrm_scale on the tree before the scratchpad's hold stage and arbiters moved into `sn_spm_arb`. Before its first flow call each layout target stamps the unit's flow variables and the content of its config, SDC and RTL, and when the stamp changes it removes that unit's results of that size, so every stage runs again. A new release of the flow, its tools or the platform, and a flow variable that the config does not set, are not in the stamp, so after such a change the unit's `build/pnr` folders must still be removed by hand. `make gate-test` runs one reference-shape test (`gate_ref_p8`) with one unit's cut netlist in place of its RTL, with the project's flop models in place of the library's sequential UDPs, which Verilator 5.052 updates with blocking assignments and which had made the wld, ffn, rope and rnd runs fail. csr and spm pass on this tree, the spm netlist with `sn_spm_arb` inside it, and the spm run took 54 minutes on a loaded machine. cmd, dma, nrm, rope, head and rnd pass on netlists of tree 7945591, whose RTL differs from this one in the reset of the head's best token index and in `sn_spm_arb`, and wld and ffn pass on an earlier tree with the same wld and ffn RTL. att and tmx have no result. att (615,078 cells) synthesized in 84 minutes, but its Verilator build was stopped after 17 minutes still converting. A synthesis with the ABC area script was stopped on this tree after 36 minutes, because ABC had grown to 13.2 GB. The tmx synthesis was stopped after 71 minutes and was not run again. The wrapper's shadow mode, which compares the netlist's outputs with the RTL's, did not show the flop ordering fault, and it skips an output that never agreed with the RTL at the start |
