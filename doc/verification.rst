@@ -755,7 +755,9 @@ while job 1 still runs, because the ``DONE`` of job 1 would hide a missing
 ``DONE`` of job 0 at the end. ``CNT_BUSY`` must count both jobs in full, as
 for any job that ends with code OK.
 
-Every abort test runs with ``+counter_check``, and the hand-written ones
+The 104 abort tests that the list held before the review of the later
+architecture changes, and the two that come with a failed status write, run
+with ``+counter_check``, and the hand-written ones
 (``abort_in_fetch``, ``audit_abort_pending``, ``audit_abort_disabled``,
 ``audit_abort_with_enable`` and ``audit_reset_abort_drain``) with
 ``+cycle_check``, since their ``meta.txt`` gives no count.
@@ -2704,7 +2706,7 @@ five threads, and two acceptance simulations ran beside it the whole time, so
 Both figures are above the targets of 30 minutes and 160 minutes. On an
 earlier tree, whose list held 293 tests, the same run took 22 minutes 29 s
 and 8,510 s beside a synthesis run on one core. The 119 tests added since
-then, and the counter checks now on in every abort test, took the top-level
+then, and the counter checks now on in 106 abort tests, took the top-level
 CPU from 2,274 to 3,445 s. The formal stage grew by its three new tasks and
 planted row, about 100 s, and the rest of each stage's growth came with the
 heavier load. The table gives what each stage reported.

@@ -212,9 +212,9 @@ and spm have not been laid out (see Known issues).
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items inside functions evaluated from continuous assignments, so a few such items in `sn_wld_tbl`, `sn_spm` and `sn_ffn` count as missed although they run. They are counted as missed, not excluded |
 | Requests that meet | `doc/interface.rst` (Where requests meet) gives the outcome, or that the order is free, for each meeting point it lists, and `doc/verification.rst` (Requests that meet) maps each to its test. These have no test: an exact counter read while it counts, a clear of one `IRQ_STATUS` bit on the edge that sets the other, an `IRQ_ENABLE` write on the completion edge, an ABORT in the free-order window before the status write, a generated token read back by a later job mid-run and the single descriptor read (the testbench has no mid-run memory write), outputs overlapping a job's own inputs and a host writing a running job's buffers (the model cannot give the values), and two jobs sharing a K/V buffer. `meet_abort_at_end` accepts either outcome in every round of its ABORT sweep, and which one each round had is read from its log. The testbench's abort check expects `irq` through ERROR, so the sweep enables DONE, and `meet_chain` runs without the token, row and strobe checks of `results.txt` |
 | Interrupt wait of deep narrow jobs | The host program of a generated case waits for `irq` for the cycles that `gen_case.py` estimates. In `make soak` with seed 2, four jobs of 10 to 12 layers and one or two heads ran 12% to 21% past that estimate and failed on the wait, although each passed every check of the model when rerun with longer waits on a copy. They are in the top-level list as `soak_s2_*` with expect `fail`. Three other soak tests reached over 90% of the estimate (`doc/verification.rst`, Soak) |
-| Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. Every abort test checks `BUSY` and `CNT_CYCLES` exactly, but an aborted job's `CNT_BUSY` is only checked to lie between zero and the count of its fault-free run, because the specification bounds it and no more. No test writes `ABORT` between the take of a slot and its descriptor request. A failed status write on a job that otherwise ends OK is tested only on job 0 of two (`cnt_status_*`), never on the last job of a ring or on a job that faults with the counters checked. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
+| Counter checks | The counters' high words are only ever read at zero, since no test comes near 2^32 cycles or bytes. `CNT_BITLINEAR` cannot be seen at the ports and is only checked to lie between `CNT_BUSY` and `CNT_CYCLES`. 106 of the 189 abort tests check `BUSY` and `CNT_CYCLES` exactly (`+counter_check` or `+cycle_check`). The 81 ABORT sweeps added with the review of the later architecture changes, `abort_after_job_end` and the two `meet_abort_*` tests do not. An aborted job's `CNT_BUSY` is only checked to lie between zero and the count of its fault-free run, because the specification bounds it and no more. No test writes `ABORT` between the take of a slot and its descriptor request. A failed status write on a job that otherwise ends OK is tested only on job 0 of two (`cnt_status_*`), never on the last job of a ring or on a job that faults with the counters checked. `score_p65535` scores with P = 65,535 but reaches only its fourth window |
 | Spill proof and `sn_cmd` | `dv/formal/cmd_spill.sby` proves that `sn_cmd_layer` offers no F store writer and no K/V store into the spill's rows while a spill is open, with the units free (`doc/verification.rst`, Sequencer spill rules). Which operations write the F store and the K/V bank was read from `sn_ffn`, `sn_nrm` and `sn_rnd`, not proved, and the proof assumes that a fault's flush empties every unit before the fault clears. Overlap between two K/V blocks needs runs of more than 64 rows and rests on the induction alone, with no planted bug that gives a trace there. In simulation the F store rule fires on a sequencer that starts the FFN phase during a spill the bus holds open (every `kv_spill_ffn` test, and mutant row 32 in `kv_spill_ffn_aw_hold_l1`), but an F store only a few cycles early is left to the proof |
-| CI time | The clean `.ci/run` of this tree took 51 minutes 55 s and 188 minutes of CPU, above the targets of 30 and 160 minutes. It ran beside the five threads of a detailed route and two acceptance simulations. The same run on an earlier tree with 293 tests took 22 minutes 29 s and 142 minutes beside a synthesis on one core. The 119 tests added since then and the counter checks of every abort test took the top-level CPU from 2,274 to 3,445 s, and the run was not repeated on an idle machine. A run on two cores was not measured to its end. At 188 minutes of CPU it cannot take less than 94 minutes there, and the formal stage then runs one task at a time |
+| CI time | The clean `.ci/run` of this tree took 51 minutes 55 s and 188 minutes of CPU, above the targets of 30 and 160 minutes. It ran beside the five threads of a detailed route and two acceptance simulations. The same run on an earlier tree with 293 tests took 22 minutes 29 s and 142 minutes beside a synthesis on one core. The 119 tests added since then and the counter checks of 106 abort tests took the top-level CPU from 2,274 to 3,445 s, and the run was not repeated on an idle machine. A run on two cores was not measured to its end. At 188 minutes of CPU it cannot take less than 94 minutes there, and the formal stage then runs one task at a time |
 | CI runs the coverage builds only | CI does not run a plain `make test`. The memory model draws its bus timing from a splitmix64 generator of its own, and all of the first 50 top-level tests ran the same cycles, with the same verdicts, in the plain and the coverage builds. That generator gave every test with random bus timing new stimulus. In the CI run of this tree 411 of its 412 tests passed with it in the coverage builds and `abort_after_job_end` failed as expected, and on an earlier tree the first 50 passed in the plain builds. `make coverage-report` was not compared with a full `make coverage` run on this tree (`doc/verification.rst`, Continuous integration) |
 | Mutant run time | A mutant row's build has an hour and its simulation 900 s. The eqy proof of row 28 runs about 2,200 yosys jobs within 900 s of wall time, and under a load near 24 it ran out of time with one job. It runs with two, but a heavily loaded machine can still fail `make mutants` there. The 31 rows took 1,026 s of CPU in the CI run of this tree. In the runs of `doc/verification.rst` (Mutants) the two `cmd` rows took 6.6 minutes and the top-level row 3.9, because a mutant in `sn_cmd` or a top-level build recompiles nearly every object (`doc/verification.rst`, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue, about 28,000 cycles at 150 cycles of latency per job |
