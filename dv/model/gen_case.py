@@ -130,6 +130,9 @@ def make_parser():
                         help="ABORT job 0 DELAY cycles after its COUNT-th burst of an event: "
                              "weight, weight.LAYER.MATRIX, kv-spill, kv-fill, logits, or "
                              "attention.LAYER (reads of q, then DELAY cycles of a quiet bus)")
+    parser.add_argument("--abort-meets-end", action="store_true",
+                        help="the ABORT may meet the end of job 0, which then holds OK or "
+                             "ABORTED and is checked as either")
     parser.add_argument("--abort-wait", type=int, default=ABORT_BOUND,
                         help="cycles allowed from ABORT to the interrupt")
     parser.add_argument("--image-at-edge", action="store_true",
@@ -170,7 +173,8 @@ def main():
         trace_steps=tuple(args.trace), axi_error=args.axi_error,
         axi_error_on=args.axi_error_on, axi_error_at=args.axi_error_at,
         abort_after=args.abort_after, abort_on=args.abort_on,
-        abort_wait=args.abort_wait, image_at_edge=args.image_at_edge,
+        abort_wait=args.abort_wait, abort_meets_end=args.abort_meets_end,
+        image_at_edge=args.image_at_edge,
         ring_base=args.ring_base, data_base=args.data_base, skip_slots=args.skip_slots,
         chain=args.chain)
 

@@ -33,6 +33,7 @@ module tb_top
   localparam logic [11:0] REG_COUNTERS = 12'h040;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [7:0] CODE_OK = 8'd1;
+  localparam logic [7:0] CODE_ABORTED = 8'd7;
   localparam int RESET_CYCLES = 4;
   localparam int APB_TIMEOUT = 64;
   localparam int MISMATCH_PRINTS = 50;
@@ -251,6 +252,7 @@ module tb_top
   longint unsigned read_mark = 0;
   longint unsigned write_mark = 0;
   int unsigned irq_waits = 0;
+  int outcome_code = -1;
   logic [31:0] ring_base = '0;
   logic [15:0] ring_size = '0;
   string first_access = "";
@@ -577,6 +579,18 @@ module tb_top
     ok = 1'b1;
     split_words(text, words);
     if (words.size() == 0 || words[0][0] == "#") return;
+
+    // ?CODE runs the rest of the line only when the last OUTCOME found CODE
+    if (words[0][0] == "?") begin
+      if (outcome_code < 0 || words.size() < 2) begin
+        fail($sformatf("apb.txt line %0d '%s': guard without an OUTCOME or a command", number, text
+             ));
+        ok = 1'b0;
+        return;
+      end
+      if (decimal_value(words[0].substr(1, words[0].len() - 1)) != longint'(outcome_code)) return;
+      void'(words.pop_front());
+    end
     command = words[0];
     fields = words.size();
     address = fields > 1 ? 32'(hex_value(words[1])) : '0;
@@ -662,6 +676,31 @@ module tb_top
         irq_waits++;
         $display("METRIC job_cycles%s=%0d", irq_waits == 1 ? "" : $sformatf("_%0d", irq_waits),
                  cycle - doorbell_cycle);
+      end
+
+      // OUTCOME address code...: the code in the status block at address must
+      // be one of the list, and it selects the ?CODE lines that follow
+      "OUTCOME": begin
+        logic [127:0] status;
+        if (fields < 3) begin
+          fail($sformatf("%s: expected OUTCOME status_address code...", where));
+          ok = 1'b0;
+          return;
+        end
+        status = memory.peek(address);
+        outcome_code = -1;
+        for (int i = 2; i < fields; i++) begin
+          if (longint'(status[31:0]) == longint'(decimal_value(words[i])))
+            outcome_code = int'(status[31:0]);
+        end
+        if (outcome_code < 0) begin
+          fail($sformatf("%s: the status block holds code %0d", where, status[31:0]));
+          ok = 1'b0;
+          return;
+        end
+        $display("[tb] cycle %0d: status block at %08h holds code %0d", cycle, address,
+                 outcome_code);
+        $display("METRIC outcome_code=%0d", outcome_code);
       end
 
       "WAIT_IDLE": begin
@@ -1290,6 +1329,13 @@ module tb_top
   longint unsigned kv_read_gap_max = 0;
   bit kv_read_gap_void = 1'b0;
 
+  // the code of a job's status block, or of the beat issued when its write failed
+  function automatic logic [31:0] job_code(int slot);
+    logic [127:0] status = memory.peek(ring_base + 64 * slot + 48);
+    if (status_failed.exists(slot) && status_failed[slot]) status = status_issued[slot];
+    return status[31:0];
+  endfunction
+
   function automatic void load_results(string path);
     int fd;
     int count;
@@ -1742,6 +1788,8 @@ module tb_top
       int scored;
       int bus_generated = 0;
       int bus_scored = 0;
+      int rows_written;
+      bit ended_ok;
       string where = $sformatf("slot %0d", job.slot);
 
       // the memory drops a status write answered with an error, so we take the beat issued
@@ -1751,6 +1799,7 @@ module tb_top
       end
       generated = int'(status[63:32]);
       scored = int'(status[95:64]);
+      ended_ok = status[31:0] == 32'(CODE_OK);
 
       if (!clean_lines.exists(job.tokens[31:4])) begin
         fail($sformatf("%s: clean.hex does not cover the token buffer", where));
@@ -1800,6 +1849,20 @@ module tb_top
              job.scored_high
              ));
 
+      // An OK job wrote its whole result, also where an ABORT may have cut
+      // it short, so it counts the fault-free run's tokens and rows and every
+      // logits row must hold its values.
+      if (ended_ok && (generated != job.generated_high || scored != job.scored_high))
+        fail($sformatf(
+             "%s: code OK with GENERATED %0d and SCORED %0d, the fault-free run gives %0d and %0d",
+             where,
+             generated,
+             scored,
+             job.generated_high,
+             job.scored_high
+             ));
+      rows_written = ended_ok ? job.rows : scored;
+
       // counted tokens as in the fault-free run, the others untouched or the same
       for (int k = 0; k < job.count; k++) begin
         logic [31:0] address = job.tokens + 32'(2 * (job.prompt + k));
@@ -1826,13 +1889,13 @@ module tb_top
           logic [ 31:0] address = job.logits + 32'(job.row_bytes * row + offset);
           logic [127:0] actual = memory.peek(address);
           logic [127:0] clean = clean_line(address);
-          if (actual === clean || (row >= scored && actual === start_line(address))) continue;
+          if (actual === clean || (row >= rows_written && actual === start_line(address))) continue;
           fail($sformatf(
                "%s logit row %0d line %08h differs from the fault-free run%s",
                where,
                row,
                address,
-               row < scored ? string'("") : string'(" and from the buffer's fill")
+               row < rows_written ? string'("") : string'(" and from the buffer's fill")
                ));
           break;
         end
@@ -1888,6 +1951,15 @@ module tb_top
     $display("[tb] %0d K/V record lines to check", kv_lines.size());
   endfunction
 
+  // a job that ended OK wrote every record, so its '?' lines must hold them
+  function automatic bit kv_job_ok(logic [31:0] address);
+    foreach (jobs[i]) begin
+      if (in_span(address, 16, jobs[i].kv, jobs[i].kv_bytes))
+        return job_code(jobs[i].slot) == 32'(CODE_OK);
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void check_kv_lines();
     int records = 0;
     int fills = 0;
@@ -1918,12 +1990,12 @@ module tb_top
         if (!is_fill) records++;
         continue;
       end
-      if (!line.exact && actual == line.start) begin
+      if (!line.exact && actual == line.start && !kv_job_ok(line.address)) begin
         untouched++;
         continue;
       end
       if (reports++ < 8) begin
-        string fill_too = line.exact ? "" : ", or its fill";
+        string fill_too = line.exact || kv_job_ok(line.address) ? "" : ", or its fill";
         fail($sformatf(
              "K/V line %08h: %032h, expected %032h under mask %032h%s",
              line.address,
@@ -2009,6 +2081,14 @@ module tb_top
   // a job was aborted, and CNT_BITLINEAR between
   function automatic void check_counters(longint unsigned cycles, longint unsigned bitlinear,
                                          longint unsigned busy);
+    bit aborted = 1'b0;
+    foreach (jobs[i]) if (job_code(jobs[i].slot) == 32'(CODE_ABORTED)) aborted = 1'b1;
+
+    // an abort case whose job ended OK after all counts the whole job
+    if (!aborted && busy_low >= 0 && busy_high > busy_low) begin
+      $display("[tb] no job ended ABORTED, so CNT_BUSY must be %0d", busy_high);
+      busy_low = busy_high;
+    end
     if (busy_low < 0 || busy_high < busy_low) fail("meta.txt gives no busy_cycles");
     else if (busy_low == busy_high && busy != longint'(busy_low))
       fail($sformatf("CNT_BUSY %0d, the case gives %0d", busy, busy_low));

@@ -6,6 +6,7 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
+from .contract import HEAD_DIM
 from .image import MATRIX_INDEX, ImageOptions, build_image, layout
 from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TOKEN, BAD_TRIT,
                    FULL_BUILD, MODE_NAMES, OK, SAMPLED, SCORING, SLOT_BYTES, STATUS_OFFSET,
@@ -54,6 +55,16 @@ CTRL_ABORT = 2
 ABORT_BOUND = 2000
 AXI_CODES = {"slverr": AXI_SLVERR, "decerr": AXI_DECERR}
 
+# wait estimate: a memory round trip at the interface's 150 cycles and some
+# jitter, the fill and drain of the array and its epilogue, the sum of
+# squares, division and root of a norm row, the pipeline of a vector pass and
+# the load of one table entry
+MEMORY_WAIT = 200
+MATMUL_FILL = 64
+ROOT_CYCLES = 42
+PASS_FILL = 16
+TABLE_CYCLES = 4
+
 
 def align(value, step):
     return -(-value // step) * step
@@ -92,6 +103,7 @@ class CaseSpec:
     abort_after: int = None         # cycles from the doorbell to ABORT of job 0
     abort_on: str = None            # bus event of job 0 that triggers its ABORT
     abort_wait: int = ABORT_BOUND
+    abort_meets_end: bool = False   # job 0 may end OK or ABORTED
     image_at_edge: bool = False     # image ends on a page boundary, DECERR after it
     ring_base: int = RING_BASE
     data_base: int = DATA_BASE      # first buffer, the image unless it sits at an edge
@@ -477,17 +489,89 @@ def _kv_lines(job, model, prompt, memory, capacity):
     return lines, notes
 
 
-def _estimate_cycles(shape, steps):
-    """Generous timeout for the testbench, not a performance target."""
+def _ffn_block_rows(capacity):
+    """Rows of an FFN block: the F store lies over the K/V code arrays of the build.
+
+    Six 20-bit values go to a 128-bit word, which gives 64 rows at full size
+    and 9 in the cut build.
+    """
+    bank_bits = capacity.context * 2 * HEAD_DIM * capacity.heads * 8
+    slot_bits = 128 * -(-capacity.ffn // 6)
+    return min(64, bank_bits // slot_bits)
+
+
+def _layer_overhead(shape, T, ffn_rows, kv):
+    """Cycles of one layer of a T-row invocation beyond the weight stream and the array.
+
+    Every matmul of a block waits for its first panel, the FFN blocks of a
+    small bank fetch the FFN weights again, and each row goes through three
+    norms, two A8 passes and its attention one after the other.
+    """
+    D, F, H = shape.D, shape.F, shape.H
+    words, ffn_words = -(-D // 8), -(-F // 8)
+    kv_blocks, att_blocks = -(-T // 64), -(-T // 32)
+    ffn_blocks = -(-T // ffn_rows)
+
+    # two norm tables, then a panel wait for each matmul of each block
+    cycles = 2 * (MEMORY_WAIT + D)
+    cycles += 2 * (kv_blocks + att_blocks + ffn_blocks) * (MEMORY_WAIT + MATMUL_FILL)
+
+    # the FFN weights again for FFN blocks beyond the 32-row blocks
+    extra_ffn = max(0, ffn_blocks - att_blocks)
+    cycles += extra_ffn * (3 * D * F // 4) / LINE
+
+    # norm and A8 passes, then the scores and weighted sums of each row
+    norm = 4 * words + ROOT_CYCLES + PASS_FILL
+    a8 = 2 * words + PASS_FILL
+    ffn_a8 = 2 * ffn_words + PASS_FILL
+    attend = 2 * -(-H // 4) * T + words + PASS_FILL
+    cycles += T * (3 * norm + a8 + ffn_a8 + attend)
+
+    # the spill or fill of the window's records
+    if kv:
+        cycles += 2 * (MEMORY_WAIT + T * _kv_record(shape) / LINE)
+    return cycles
+
+
+def _step_overhead(shape, T, head_rows):
+    """Cycles of one invocation outside its layers.
+
+    Each window row is embedded on its own read, the final norm loads its
+    table, and each head row streams the vocabulary. The token write and
+    the wait for every write response close the step.
+    """
+    D, V = shape.D, shape.V
+    cycles = T * (MEMORY_WAIT + D / LINE + PASS_FILL)
+    cycles += MEMORY_WAIT + D + head_rows * (4 * -(-D // 8) + ROOT_CYCLES + PASS_FILL)
+    cycles += head_rows * (MEMORY_WAIT + V * (-(-D // LINE) + 1) + 4 * V / LINE)
+    return cycles + 2 * MEMORY_WAIT
+
+
+def _estimate_cycles(job, shape, capacity):
+    """Generous wait for the testbench, not a performance target.
+
+    The weight stream, the array, attention and the head give the first
+    terms, four times over. The waits and vector passes of every layer and
+    step come on top, because a deep narrow job spends most of its time in
+    them. Those terms already take a full memory round trip for each wait.
+    """
+    d = job.descriptor
+    kv = bool(d.kv_en) and d.mode != SCORING
+    ffn_rows = _ffn_block_rows(capacity)
     weight_bytes = shape.L * shape.layer_trits // 4
-    cycles = 20000
-    for step in steps:
+
+    # descriptor, status and the job's EXP, SIGMOID, cos, sin and alpha tables
+    tables = 2 * 1025 + 2 * 16 * shape.P_ROPE + 7 * shape.L
+    cycles = 20000 + 4 * MEMORY_WAIT + TABLE_CYCLES * tables
+    for step in job.work:
         T = step.end - step.start
         reads = math.ceil(T / 32) * weight_bytes / LINE
         macs = T * shape.L * shape.layer_trits / 2048
         attention = 2 * shape.L * T * T * math.ceil(shape.H / 4)
         head = step.head_rows * shape.V * shape.D / LINE
-        cycles += 4 * (reads + macs + attention + head) + 20000
+        overhead = shape.L * _layer_overhead(shape, T, ffn_rows, kv)
+        overhead += _step_overhead(shape, T, step.head_rows)
+        cycles += 4 * (reads + macs + attention + head) + overhead + 20000
     return int(cycles)
 
 
@@ -689,16 +773,23 @@ def _token_write_error(job, code, step):
     return address
 
 
-def _inject_abort(placed):
-    """Job 0 is aborted part way. Only its code, its detail and its prompt are known."""
+def _inject_abort(placed, meets_end=False):
+    """Job 0 is aborted part way. Only its code, its detail and its prompt are known.
+
+    An ABORT that meets the job's own end may leave the job OK. The program
+    then reads the code from the status block and checks the registers of
+    that outcome, and the testbench holds an OK job to its whole result.
+    """
     job = placed[0]
     d = job.descriptor
     clean = job.result.status
+    if meets_end and clean.code != OK:
+        raise ValueError("an ABORT that meets the end needs a job that otherwise ends OK")
     job.work = []
     job.result = JobResult(status=Status(ABORTED))
     job.loose += [(d.logits, job.sizes["logits"]),
                   (d.tokens + 2 * d.P, job.sizes["tokens"] - 2 * d.P)]
-    job.status_mask = (WORD_MASK, 0, 0, WORD_MASK)
+    job.status_mask = (0 if meets_end else WORD_MASK, 0, 0, WORD_MASK)
     job.bounds = ((0, clean.generated), (0, clean.scored))
 
 
@@ -789,12 +880,26 @@ def _abort_program(case, placed, ring_size, cycles, lines, read, write):
     lines.append(f"WAIT_IRQ {case.abort_wait}")
     lines.append(f"WAIT_IDLE {case.abort_wait}")
 
-    lines.append("# aborted, disabled, error raised and logged")
-    read(REG_CTRL, 0, 0x7)
-    read(REG_STATUS, 0, 0x3)
-    read(REG_RING_HEAD, 1, 0xFFFF)
-    read(REG_IRQ_STATUS, IRQ_ERROR, 0x3)
-    _status_checks(read, victim)
+    if case.abort_meets_end:
+        status = case.ring_base + SLOT_BYTES * victim.slot + STATUS_OFFSET
+        lines.append("# ABORT met the end of the job, which holds ABORTED or its own OK")
+        lines.append(f"OUTCOME {status:08X} {ABORTED} {OK}")
+        read(REG_CTRL, 0, 0x7)
+        read(REG_STATUS, 0, 0x3)
+        read(REG_RING_HEAD, 1, 0xFFFF)
+        with _guard(lines, ABORTED):
+            read(REG_IRQ_STATUS, IRQ_ERROR, 0x3)
+            _status_checks(read, victim)
+        with _guard(lines, OK):
+            read(REG_IRQ_STATUS, IRQ_DONE, 0x3)
+            read(REG_ERR_CODE, 0, ERR_VALID)
+    else:
+        lines.append("# aborted, disabled, error raised and logged")
+        read(REG_CTRL, 0, 0x7)
+        read(REG_STATUS, 0, 0x3)
+        read(REG_RING_HEAD, 1, 0xFFFF)
+        read(REG_IRQ_STATUS, IRQ_ERROR, 0x3)
+        _status_checks(read, victim)
     write(REG_IRQ_STATUS, 0x3)
     read(REG_IRQ_STATUS, 0, 0x3)
 
@@ -809,6 +914,28 @@ def _abort_program(case, placed, ring_size, cycles, lines, read, write):
     read(REG_IRQ_STATUS, irq, 0x3)
     write(REG_IRQ_STATUS, 0x3)
     read(REG_IRQ_STATUS, 0, 0x3)
+
+
+class _guard:
+    """Lines written inside run only when OUTCOME found this code."""
+
+    def __init__(self, lines, code):
+        self.lines = lines
+        self.code = code
+
+    def __enter__(self):
+        self.start = len(self.lines)
+
+    def __exit__(self, *exception):
+        self.lines[self.start:] = [f"?{self.code} {line}" for line in self.lines[self.start:]]
+
+
+def _error_log_checks(read, write, placed):
+    failed = [job for job in placed if job.result.status.code != OK or job.status_failed]
+    if failed:
+        _status_checks(read, failed[0])
+        write(REG_ERR_CODE, ERR_VALID)
+    read(REG_ERR_CODE, 0, ERR_VALID)
 
 
 def _apb_program(case, placed, ring_base, ring_size, cycles):
@@ -897,11 +1024,14 @@ def _apb_program(case, placed, ring_base, ring_size, cycles):
     read(REG_RING_HEAD, (skip + count) % ring_size, 0xFFFF)
     read(REG_STATUS, 0, 0x3)
 
-    failed = [job for job in placed if job.result.status.code != OK or job.status_failed]
-    if failed:
-        _status_checks(read, failed[0])
-        write(REG_ERR_CODE, ERR_VALID)
-    read(REG_ERR_CODE, 0, ERR_VALID)
+    # the error log keeps the first error of the program
+    if not case.abort_meets_end:
+        _error_log_checks(read, write, placed)
+        return lines
+    with _guard(lines, ABORTED):
+        _error_log_checks(read, write, placed)
+    with _guard(lines, OK):
+        _error_log_checks(read, write, [replace(placed[0], result=placed[0].clean)] + placed[1:])
     return lines
 
 
@@ -927,6 +1057,9 @@ def build_case(case, out_dir):
         raise ValueError("an abort goes only with a bus error on the status write")
     if case.chain and (aborted or case.axi_error or case.skip_slots):
         raise ValueError("a chain runs without faults, aborts or skipped slots")
+    if case.abort_meets_end and (not aborted or case.axi_error):
+        raise ValueError("an ABORT that meets the end needs --abort-after or --abort-on "
+                         "and no bus error")
 
     memory = Memory()
     if case.ring_base % SLOT_BYTES or case.data_base % PAGE:
@@ -966,7 +1099,7 @@ def build_case(case, out_dir):
     if case.axi_error:
         errors += _inject_axi_error(case, placed, image_base, shape)
     if aborted:
-        _inject_abort(placed)
+        _inject_abort(placed, case.abort_meets_end)
     for job in placed:
         if job.work is None:
             job.work = _work(job)
@@ -1034,7 +1167,8 @@ def build_case(case, out_dir):
                 data = bytes(a & b for a, b in zip(data, mask))
                 handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()} {kind}\n")
 
-    cycles = sum(_estimate_cycles(shape, job.work) for job in placed) + 400 * case.skip_slots
+    cycles = (sum(_estimate_cycles(job, shape, case.capacity) for job in placed)
+              + 400 * case.skip_slots)
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
         handle.write("\n".join(_apb_program(case, placed, case.ring_base, ring_size, cycles)) + "\n")
 

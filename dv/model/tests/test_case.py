@@ -3,10 +3,11 @@ import re
 import numpy as np
 import pytest
 
-from sn_model.case import LINE, RING_BASE, CaseSpec, JobSpec, build_case
+from sn_model.case import (LINE, RING_BASE, CaseSpec, JobSpec, PlacedJob, _estimate_cycles,
+                           _ffn_block_rows, build_case)
 from sn_model.image import REFERENCE, ImageOptions, Shape, build_image, layout
-from sn_model.jobs import (BAD_TOKEN, BAD_TRIT, OK, SAMPLED, SLOT_BYTES, Descriptor,
-                           descriptor_faults, run_job)
+from sn_model.jobs import (BAD_TOKEN, BAD_TRIT, CUT_BUILD, FULL_BUILD, OK, SAMPLED, SLOT_BYTES,
+                           Descriptor, Step, descriptor_faults, run_job)
 from sn_model.model import Trace, forward, load_model
 
 HEX_LINE = re.compile(r"^[0-9A-F]{8} [0-9A-F]{32}$")
@@ -274,3 +275,62 @@ def test_kv_lines_after_a_fault(tmp_path, fault, spilled):
             for offset in range(0, record, LINE):
                 assert lines[address + offset] == (expected[offset:offset + LINE],
                                                    mask[offset:offset + LINE], kind)
+
+
+def test_abort_meets_end(tmp_path):
+    jobs = [JobSpec(mode="greedy", prompt_length=4, N=2, prompt_index=index)
+            for index in range(2)]
+    case = CaseSpec(name="meets_end", shape=Shape(1, 1, 48, 68, 8, 8), jobs=jobs,
+                    abort_after=15778, abort_meets_end=True)
+    placed = build_case(case, tmp_path)
+    victim = placed[0]
+    assert victim.clean.status.code == OK
+    program = (tmp_path / "apb.txt").read_text().splitlines()
+    status = RING_BASE + 48
+
+    # one branch of reads for each code the status block may hold
+    start = program.index(f"OUTCOME {status:08X} 7 1")
+    assert program[start - 3:start - 1] == ["WAIT_IRQ 2000", "WAIT_IDLE 2000"]
+    assert "?7 R 020 00000002 00000003" in program
+    assert "?7 R 028 80000007 800001FF" in program
+    assert "?1 R 020 00000001 00000003" in program
+    assert "?1 R 028 00000000 80000000" in program
+
+    # the error log at the end holds the abort, or nothing
+    assert program[-6:] == ["?7 R 028 80000007 800001FF", "?7 R 02C 00000000 FFFFFFFF",
+                            "?7 R 030 00000000 0000FFFF", "?7 W 028 80000000",
+                            "?7 R 028 00000000 80000000", "?1 R 028 00000000 80000000"]
+
+    # the code and the counts are left to the program and the testbench
+    expect = {text.split()[0]: text.split()[1:] for text in open(tmp_path / "expect.hex")}
+    assert expect[f"{status:08X}"][1] == "00" * 12 + "FF" * 4
+    results = [text.split() for text in (tmp_path / "results.txt").read_text().splitlines()
+               if text.startswith("JOB")]
+    assert [int(word) for word in results[0][11:]] == [0, 2, 0, 0]
+    meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
+    assert int(meta["busy_cycles_max"]) > int(meta["busy_cycles_min"])
+
+    # only a job that would end OK can meet its end
+    faulty = CaseSpec(name="meets_end_fault", shape=Shape(1, 1, 48, 68, 8, 8),
+                      jobs=[JobSpec(mode="greedy", prompt_length=4, N=2, bad_tokens={1: 68}),
+                            JobSpec(mode="greedy", prompt_length=4, N=2, prompt_index=1)],
+                      abort_after=100, abort_meets_end=True)
+    with pytest.raises(ValueError):
+        build_case(faulty, tmp_path / "fault")
+
+
+def test_wait_estimate_counts_layers_and_ffn_blocks():
+    assert _ffn_block_rows(FULL_BUILD) == 64
+    assert _ffn_block_rows(CUT_BUILD) == 9
+
+    def estimate(shape, capacity):
+        d = Descriptor(mode=0, L=shape.L, H=shape.H, F=shape.F, V=shape.V, C=shape.C,
+                       P_ROPE=shape.P_ROPE, P=20, N=1, image=0, tokens=0, logits=0)
+        job = PlacedJob(spec=JobSpec(), descriptor=d, slot=0, buffers={}, sizes={},
+                        work=[Step(start=0, end=20)])
+        return _estimate_cycles(job, shape, capacity)
+
+    # every layer adds its waits and vector passes, and 9-row FFN blocks add more
+    shallow, deep = Shape(2, 1, 144, 356, 20, 24), Shape(11, 1, 144, 356, 20, 24)
+    assert estimate(deep, FULL_BUILD) - estimate(shallow, FULL_BUILD) > 9 * 20 * 300
+    assert estimate(deep, CUT_BUILD) > estimate(deep, FULL_BUILD)
