@@ -7,7 +7,7 @@ Weights stream from memory through a loader into a 64x32 ternary array, whose
 sums drain through a fixed epilogue into the scratchpad. Norms, A8 passes and
 attention run on a vector path that reads and writes the scratchpad eight
 values per cycle. The tied head streams embedding rows and writes logits. The
-interface seen by software is in ``interface.rst``.
+interface seen by software is in the interface specification.
 
 Units
 -----

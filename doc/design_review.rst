@@ -200,10 +200,9 @@ flush meets each request or beat in the cycle ``sn_dma`` takes it.
      - Fixed in the specification. The interface specification (Where
        requests meet, ABORT) leaves the order free from the issue of the
        last data write to the issue of the status write, and fixes the
-       job's own code once its status write is on AW. The test still
-       expects ABORTED, because ``gen_case.py --abort-after`` cannot
-       express a free outcome, so it stays in and fails.
-     - ``abort_after_job_end`` (expected to fail)
+       job's own code once its status write is on AW.
+     - ``abort_after_job_end`` (``--abort-meets-end``), which accepts
+       ABORTED or OK there and checks the outcome it finds in full
    * - 14
      - None found. The fill waits on ``wr_idle`` through a flop in
        ``sn_cmd_layer``. Cases: the last spill beat taken in cycle t, the
@@ -329,7 +328,8 @@ fill's flop on ``wr_idle`` (row 14) guards no read that a test can check. A
 stale job copy in ``sn_wld`` (row 18) would need two jobs with different
 images in one case, which ``gen_case.py`` does not build. The arbitration
 between two waiting write clients (row 16) is reached only in the ``dma`` unit
-test. The ABORT sweep across the last token write and the status write was run
-by hand (``--abort-after`` from 15,762 to 15,796 in the case of row 13). Only
-row 13's test is in the list, because ``--abort-after`` always expects
-ABORTED, and the runs that end with OK would fail on that expectation alone.
+test. The ABORT sweep across the last token write and the status write
+(``--abort-after`` from 15,762 to 15,796 with ``--abort-meets-end``, row 13's
+case) passed at seed 1. ABORT writes up to cycle 15,804 gave ABORTED and later
+ones OK, with the token write's AW in cycle 15,797 and the status write's AW
+in 15,815. Only row 13's own case is in the list.
