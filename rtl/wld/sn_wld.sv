@@ -5,7 +5,12 @@
 module sn_wld #(
     parameter int F_CAP = sn_pkg::F_MAX,
     // Line slots filled by the unpacker, fewer only in the layout build
-    parameter int BUILT_SLOTS = 8
+    parameter int BUILT_SLOTS = 8,
+    // Line banks (rows of a tile beat) built, fewer only in the layout build
+    parameter int BUILT_BANKS = 4,
+    // Beats of the table landing queue, at least 8, fewer only in the layout
+    // build
+    parameter int TBL_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -106,7 +111,9 @@ module sn_wld #(
   logic [ADDR_W-1:0] tbl_req_addr;
   logic [DMA_WORDS_W-1:0] tbl_req_words;
 
-  sn_wld_tbl u_tbl (
+  sn_wld_tbl #(
+      .DEPTH(TBL_DEPTH)
+  ) u_tbl (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
@@ -256,17 +263,23 @@ module sn_wld #(
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       assign bank_we[x][b] = wr_en[b] && (wr_buf[b] == 1'(x));
 
-      sn_ram_sp #(
-          .WIDTH(LINE_W),
-          .DEPTH(16 << LINE_AW)
-      ) u_ram (
-          .clk(clk),
-          .en(bank_we[x][b] || rd_en[x]),
-          .we(bank_we[x][b]),
-          .addr(bank_we[x][b] ? wr_addr[b] : rd_addr),
-          .wdata(wr_data[b]),
-          .rdata(rd_data[x][b])
-      );
+      if (b < BUILT_BANKS) begin : g_built
+        sn_ram_sp #(
+            .WIDTH(LINE_W),
+            .DEPTH(16 << LINE_AW)
+        ) u_ram (
+            .clk(clk),
+            .en(bank_we[x][b] || rd_en[x]),
+            .we(bank_we[x][b]),
+            .addr(bank_we[x][b] ? wr_addr[b] : rd_addr),
+            .wdata(wr_data[b]),
+            .rdata(rd_data[x][b])
+        );
+      end else begin : g_unbuilt
+        // Banks past BUILT_BANKS read zero, so their lines and tile rows
+        // fold away
+        assign rd_data[x][b] = '0;
+      end
     end
   end
 

@@ -4,7 +4,11 @@
 // has room for a whole chunk, and entries leave one per cycle.
 module sn_wld_tbl
   import sn_pkg::*;
-(
+#(
+    // Beats of the landing queue, at least one chunk (8), fewer only in the
+    // layout build
+    parameter int DEPTH = 16
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -41,7 +45,6 @@ module sn_wld_tbl
     output logic [31:0] tbl_data
 );
 
-  localparam int DEPTH = 16;
   localparam int CHUNK_WORDS = 32;
   localparam int CHUNK_BEATS = CHUNK_WORDS / 4;
   localparam int WORDS_W = 13;
