@@ -15,6 +15,8 @@ module sn_spm #(
     parameter int KV_LANES = sn_pkg::ATT_LANES,
     parameter int VEC_LANES = sn_pkg::LANES,
     parameter int SLICE_BANKS = sn_pkg::TILE_COLS / sn_pkg::LANES,
+    // Code slots that keep their maxima, fewer only in the layout build
+    parameter int AMAX_SLOTS = sn_pkg::BLOCK_MAX,
     // The layout build lays out the K/V bank alone as its own unit
     parameter bit KV_BANK = 1'b1
 ) (
@@ -436,7 +438,8 @@ module sn_spm #(
 
   sn_spm_code #(
       .H_CAP(H_CAP),
-      .SLICE_BANKS(SLICE_BANKS)
+      .SLICE_BANKS(SLICE_BANKS),
+      .AMAX_SLOTS(AMAX_SLOTS)
   ) u_code (
       .clk(clk),
       .rst_n(rst_n),

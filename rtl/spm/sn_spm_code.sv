@@ -5,6 +5,8 @@ module sn_spm_code #(
     parameter int H_CAP = sn_pkg::H_MAX,
     // Banks of a slice that are built, fewer only in the layout build
     parameter int SLICE_BANKS = (sn_pkg::TILE_COLS / sn_pkg::LANES),
+    // Slots whose maxima are built, fewer only in the layout build
+    parameter int AMAX_SLOTS = sn_pkg::BLOCK_MAX,
     localparam int SLICE_BITS = sn_pkg::TILE_COLS * sn_pkg::CODE_W,
     localparam int WORD_BITS = sn_pkg::LANES * sn_pkg::CODE_W
 ) (
@@ -106,17 +108,45 @@ module sn_spm_code #(
   assign room = &bank_room;
 
   // Slot maxima
-  sn_ram_tp #(
-      .WIDTH(AMAX_W),
-      .DEPTH(SLOTS)
-  ) u_amax (
-      .clk(clk),
-      .re(rd_valid_q),
-      .raddr(rd_slot_q),
-      .rdata(rd_amax),
-      .we(wr_valid_q && wr_amax_valid_q),
-      .waddr(wr_slot_q),
-      .wdata(wr_amax_q)
-  );
+  if (AMAX_SLOTS < SLOTS) begin : g_few_amax
+    // A slot past the built ones ignores its writes and reads as zero
+    localparam int AMAX_AW = (AMAX_SLOTS > 1) ? $clog2(AMAX_SLOTS) : 1;
+    logic rd_built_q;
+    logic [AMAX_W-1:0] amax_rdata;
+
+    always_ff @(posedge clk) begin
+      if (rd_valid_q) begin
+        rd_built_q <= (int'(rd_slot_q) < AMAX_SLOTS);
+      end
+    end
+
+    sn_ram_tp #(
+        .WIDTH(AMAX_W),
+        .DEPTH(AMAX_SLOTS)
+    ) u_amax (
+        .clk(clk),
+        .re(rd_valid_q),
+        .raddr(AMAX_AW'(rd_slot_q)),
+        .rdata(amax_rdata),
+        .we(wr_valid_q && wr_amax_valid_q && (int'(wr_slot_q) < AMAX_SLOTS)),
+        .waddr(AMAX_AW'(wr_slot_q)),
+        .wdata(wr_amax_q)
+    );
+
+    assign rd_amax = rd_built_q ? amax_rdata : '0;
+  end else begin : g_amax
+    sn_ram_tp #(
+        .WIDTH(AMAX_W),
+        .DEPTH(SLOTS)
+    ) u_amax (
+        .clk(clk),
+        .re(rd_valid_q),
+        .raddr(rd_slot_q),
+        .rdata(rd_amax),
+        .we(wr_valid_q && wr_amax_valid_q),
+        .waddr(wr_slot_q),
+        .wdata(wr_amax_q)
+    );
+  end
 
 endmodule
