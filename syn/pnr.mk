@@ -121,6 +121,14 @@ GATE_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --stats
 
 .PHONY: gate-test gate-unit
 
+# The modules that the netlist of att or tmx keeps (SN_GATE_KEEP in
+# config.mk) are built by Verilator as hierarchical blocks, each in its own
+# run. Verilator scopes every instance of a module that stays in one build,
+# and a single build of the att netlist passed 5 GB. Those builds run make
+# with one job, because under make -j Verilator 5.052 verilates a block twice
+# at once, once for each target of its rule.
+gate-unit: export SN_GATE = 1
+
 gate-test:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
 	@failed=""; for unit in $(GATE_UNIT); do \
@@ -137,11 +145,14 @@ gate-unit:
 	@$(call PNR_FRESH,$(GATE_UNIT))
 	$(call PNR_ORFS,$(GATE_UNIT)) synth
 	@params="$$($(call PNR_ORFS,$(GATE_UNIT)) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
+	  keep="$$($(call PNR_ORFS,$(GATE_UNIT)) print-SN_GATE_KEEP | sed -n 's/^SN_GATE_KEEP: //p')"; \
 	  $(PYTHON) dv/gate/wrap.py $(GATE_UNIT) $(abspath $(PNR_DIR))/results/asap7/sn_$(GATE_UNIT)/cut/1_2_yosys.v \
-	    $(GATE_DIR)/$(GATE_UNIT) --params "$$params" --cells $(XCHECK_CELLS)
-	@start=$$(date +%s); \
+	    $(GATE_DIR)/$(GATE_UNIT) --params "$$params" --hier $$keep --cells $(XCHECK_CELLS)
+	@keep="$$($(call PNR_ORFS,$(GATE_UNIT)) print-SN_GATE_KEEP | sed -n 's/^SN_GATE_KEEP: //p')"; \
+	  start=$$(date +%s); \
 	  $(PYTHON) dv/tests/run_top.py --tests dv/gate/gate_tests.txt --build-dir $(GATE_DIR)/$(GATE_UNIT) \
-	    --sources $(GATE_DIR)/$(GATE_UNIT)/files.f -j $(JOBS) --timeout $(GATE_TIMEOUT) --vflags "$(GATE_VFLAGS)"; \
+	    --sources $(GATE_DIR)/$(GATE_UNIT)/files.f -j $(JOBS) --timeout $(GATE_TIMEOUT) \
+	    --vflags "$(GATE_VFLAGS)$${keep:+ --hierarchical --build-jobs 1}"; \
 	  status=$$?; \
 	  echo "gate-test $(GATE_UNIT): $$(( $$(date +%s) - start )) s in all"; \
 	  grep -h "Verilator: Walltime" $(GATE_DIR)/$(GATE_UNIT)/cut/build.log; \

@@ -70,6 +70,21 @@ else
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT))
 endif
 
+# Gate-level top test
+# make gate-test sets SN_GATE. The netlists of the units below keep these
+# modules, with the copies of each merged into one by dv/gate/keep.tcl, so
+# that Verilator builds a head once instead of four flat copies. The hash of
+# the hook's scripts is a variable so that a change to them restarts synth.
+SN_GATE_KEEP_att = sn_att_head sn_att_weight sn_rnd_div127
+SN_GATE_KEEP_tmx = sn_tmx_dot sn_tmx_acc
+ifeq ($(SN_GATE)$(SN_SIZE),1cut)
+  ifneq ($(SN_GATE_KEEP_$(UNIT)),)
+    export SN_GATE_KEEP = $(SN_GATE_KEEP_$(UNIT))
+    export SYNTH_CANONICALIZE_TCL = $(SN_ROOT)/dv/gate/keep.tcl
+    export SN_GATE_HOOK = $(firstword $(shell cat $(SN_ROOT)/dv/gate/keep.tcl $(SN_ROOT)/dv/gate/dedup.py | sha256sum))
+  endif
+endif
+
 # Memory macros
 SN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach m,$(SN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
