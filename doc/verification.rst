@@ -1432,15 +1432,27 @@ AO21 that drives the flop of ``ring.tail`` bit 0 changed by hand to an OA21 in
 a copy of the csr netlist, the test failed with no interrupt and a wrong status
 block.
 
-The csr and spm netlists were synthesized from this tree, the spm netlist with
-``sn_spm_arb`` inside it. The cmd, dma, nrm, rope, rnd, wld and ffn netlists
-come from earlier commits whose RTL of that unit is the same as this tree's.
+The netlists of att and tmx keep the modules listed under ``SN_GATE_KEEP`` in
+``syn/pnr/config.mk`` (the att head, weight buffer and divide-by-127 lane, and
+the tmx dot array and accumulators). slang gives every instance a module of its
+own, so the synth hook ``dv/gate/keep.tcl`` first merges copies that are
+identical apart from Yosys's numbered names (``dv/gate/dedup.py``), and
+Verilator then builds each kept module once as a hierarchical block in its own
+process. Nothing is optimized across a kept boundary, so the att netlist counts
+687,126 cells over all its instances against 615,078 flat.
+
+The csr, spm and att netlists were synthesized from this tree's RTL of the
+unit, the spm netlist with ``sn_spm_arb`` inside it. The cmd, dma, nrm, rope,
+rnd, wld and ffn netlists come from earlier commits whose RTL of that unit is
+the same as this tree's, except that ``sn_wld`` has since gained layout-only
+parameters whose defaults leave its logic as it was.
 Times are wall times on a loaded machine. Synthesis is the stock synth step
 with 2 cores, and the build, compiled at ``-O0`` (``GATE_VFLAGS``), is
 Verilator's own time for the whole top, most of it in Verilator's own
 conversion above about 100,000 cells. Cells are standard cells, with macros in
-parentheses. head, att and tmx have no result on this tree's RTL (Limits of the
-checks, Netlist checks per unit).
+parentheses, and the att build time is an upper figure because two of its
+block builds ran twice at once under ``make -j 2``. head and tmx have no result
+on this tree's RTL (Limits of the checks, Netlist checks per unit).
 
 ====  ============  ============  =======  ============  ========  ======
 Unit  Cells         Synthesis     Build    Peak memory   Test run  Result
@@ -1454,6 +1466,7 @@ rnd   166,661       913 s         1,155 s  3.3 GB        54 s      Pass
 spm   154,975 (46)  931 s         2,165 s  2.9 GB        147 s     Pass
 wld   46,794 (8)    Not recorded  192 s    Not recorded  46 s      Pass
 ffn   96,789 (4)    Not recorded  440 s    Not recorded  70 s      Pass
+att   687,126 (5)   1,321 s       2,206 s  3.0 GB        775 s     Pass
 ====  ============  ============  =======  ============  ========  ======
 
 Limits of the checks
@@ -1509,8 +1522,13 @@ Netlist checks per unit
 unknown value that crosses two units is not seen, and ``make gate-test``
 reaches only the paths of ``gate_ref_p8``. head has no gate-test result on this
 tree's RTL, because its last run used RTL that differs in the reset of the best
-token index. att and tmx have no result, because the Verilator build of the att
-netlist (615,078 cells) and the tmx synthesis did not finish. The wrapper's
+token index. tmx has no result. Its netlist synthesized in 92 minutes at a peak
+of 5.1 GB (350,064 cells and 20 macros, 263,809 of them in the one dot array),
+but both Verilator builds were stopped by a memory guard that protected two
+layout routes running beside them, at 3.4 GB before any block was built and at
+3.8 GB while the dot array was still converting. The tmx netlist has no
+repeated module, so its build needs the memory of one 264,000-cell block, and
+it was not run alone. The wrapper's
 shadow mode, which compares the netlist's outputs with the RTL's, misses a flop
 ordering fault and skips an output that never agreed at the start, so
 ``--trace`` with ``--rtl`` is used instead. The stamp does not cover a new
