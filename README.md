@@ -92,7 +92,7 @@ failed stage. Large images are generated at test time under `build/`.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits, tokens and status equal to the model | every one | 416 of 416 tests of the top-level list, none expected to fail | `dv/tests/run_top.py` |
+| Logits, tokens and status equal to the model | every one | 416 of 416 tests of the top-level list, none expected to fail | `make test COVERAGE=1` in `.ci/run` |
 | Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256, maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
 | Cached decode token over its bytes at 16 per cycle, maximum shape, window 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `gen1_kv`) |
@@ -105,7 +105,7 @@ failed stage. Large images are generated at test time under `build/`.
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, `make coverage-report` |
 | Formal proofs at small sizes | every task passes, every test bug fails its task | 43 of 43 tasks, 24 of 24 test bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 31 rows: 29 killed, 1 equivalent, 1 waived | `make mutants` |
-| Clean `.ci/run`, eight cores | 30 minutes wall, 160 minutes CPU | 51 minutes 55 s, 188 minutes, beside other jobs | `.ci/run` |
+| Clean `.ci/run`, eight cores | 30 minutes wall, 160 minutes CPU | 46 minutes, 165 minutes, beside two layout routes | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps (2,727,484 cells, 171 macros), measured on the same product RTL | `make synth` |
 | Unit layout at WC and BC | no DRC, no negative slack | 8 of 16 pieces pass, 8 not yet laid out | `make pnr` |
 
@@ -158,7 +158,7 @@ Slack is in ps after detailed route.
 | Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Formal) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
 | K/V record checks | The expected K/V lines follow this engine's spill rules, which the interface specification does not fix (doc/verification.rst, Limits of the checks) |
-| CI time | The last measured clean run exceeded the 30 and 160 minute targets (doc/verification.rst, Continuous integration) |
+| CI time | The clean run of this tree took 46 minutes and 165 CPU minutes beside two layout routes, above both targets, and was not repeated on an idle machine (doc/verification.rst, Limits of the checks) |
 | CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Continuous integration) |
 | Mutant run time | The eqy proof of mutant row 28 can run out of its 900 s on a heavily loaded machine (doc/verification.rst, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue at the start of every job |
