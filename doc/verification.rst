@@ -1284,8 +1284,8 @@ Unit         Layout parameters                                             Cells
 csr          None                                                          2,342   370    0
 cmd          None                                                          15,570  2,297  0
 dma          ``BUILT_WORDS 2``                                             30,795  5,261  0
-wld          ``BUILT_SLOTS 2``                                             35,714  4,718  8
-tmx          ``BUILT_ROWS 3``                                              36,438  4,263  4
+wld          ``BUILT_SLOTS 2 BUILT_BANKS 1 TBL_DEPTH 8``                   19,055  2,705  2
+tmx          ``BUILT_ROWS 1``                                              24,621  3,705  4
 att          ``BUILT_HEADS 1 BUILT_LANES 4``                               27,438  2,041  2
 ffn          ``COPIES 1``                                                  28,964  3,795  1
 head         ``H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0``                  35,256  4,349  2
@@ -1300,10 +1300,14 @@ spm_kv       ``C_CAP 16 LINE_LANES 32``                                    20,89
 ===========  ============================================================  ======  =====  ======
 
 In ``sn_dma`` the parameter keeps two of the four 32-bit words of the R
-register, the realigner and the write buffer, and in ``sn_wld`` two of the
-eight word slots of each panel line. ``sn_tmx`` builds 3 of its 64 tile rows,
-with the accumulator RAM word padded past the 4,096-bit line so that the
-accumulators stay on macros. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
+register, the realigner and the write buffer. ``sn_wld`` fills two of the
+eight word slots of each panel line in one of its four line banks (tile rows 0,
+4, ... 60), so the other banks' RAMs and tile rows fold away, and its table
+landing queue holds 8 beats instead of 16, so table reads go out one chunk at a
+time. ``sn_tmx`` builds one of its 64 tile rows, a dot row of 32 columns with
+its whole adder tree and one accumulator row, with the accumulator RAM word
+padded past the 4,096-bit line so that the accumulators stay on macros. Its
+shared part alone is about 18,700 cells, and two rows came to 30,165. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
 copy, so both table read stages are laid out. ``sn_spm`` keeps 16 rows, one of
 the eight vector lanes, 32 of the 128 codes of a K/V line and one of the four
 banks of a code slice, and ``sn_nrm`` keeps two lanes so that its sum of
@@ -1348,15 +1352,22 @@ spm_kv       K/V bank of  23,764  +51.1     +102.3   +444.9       +31.4        0
              spm, C 16,
              32 of 128
              codes
-tmx          3 of 64      36,438  +37.0     Met      Not reached  Not reached  1,125  Killed       14.4 GB
+wld          2 of 8       23,022  +191.7    +62.0    +621.0       +16.8        0      1 h 43 min   9.0 GB
+             slots, 1 of
+             4 banks
+tmx          1 of 64      24,621  +85.5     Met      Not reached  Not reached  3,242  Killed       8.7 GB
              tile rows
 ===========  ===========  ======  ========  =======  ===========  ===========  =====  ===========  ===========
 
 The att time runs from global route and the head_sample time from clock tree
-synthesis, where a stopped run was resumed, and spm_kv ran on four cores. The
-tmx row is the first attempt, with its cell count from synthesis and its slack
-after global route. Its detailed route was killed by the out-of-memory handler
-at 14.4 GB in the second iteration with 1,125 router violations left. The att
+synthesis, where a stopped run was resumed, spm_kv ran on four cores and wld
+on three. The wld run shared the machine with a second layout. tmx does not
+pass. Its row gives the run at one tile row, with its cell count from
+synthesis and its slack after global route. Its detailed route was killed by
+the out-of-memory handler at 80% of the first iteration with 3,242 router
+violations left, when a second route, a netlist build and a synthesis filled
+the machine. At three tile rows the detailed route had been killed the same way
+at 14.4 GB in its second iteration with 1,125 violations left. The att
 check lists two paths from ``rst_n`` to ``op.ready`` and to ``vdiv.rsp_ready``,
 which hold those readies low in reset, and they meet the budget of the unit SDC
 by 190.7 ps or more. ``make pnr-ports`` leaves ``rst_n`` out, so it does not
@@ -1399,15 +1410,17 @@ tree.
 ===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
 Unit         Cells   Outputs checked  Time   Result  Unit    Cells   Outputs checked  Time   Result
 ===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
-spm          29,357  25               159 s  Pass    wld     35,714  7                88 s   Pass
-spm_kv       20,895  1                155 s  Pass    tmx     36,438  6                126 s  Pass
+spm          29,357  25               159 s  Pass    wld     19,055  7                --     Pass
+spm_kv       20,895  1                155 s  Pass    tmx     24,621  6                --     Pass
 head_sample  27,519  1                174 s  Pass    att     27,438  8                216 s  Pass
 nrm          28,068  9                268 s  Pass    head    35,256  8                181 s  Pass
 ffn          28,964  4                224 s  Pass    rope    34,738  2                172 s  Pass
 rnd          31,121  12               119 s  Pass
 ===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
 
-Every run peaked at 0.4 GB but spm_kv, which peaked at 0.3 GB.
+Every run peaked at 0.4 GB but spm_kv, which peaked at 0.3 GB. The wld and tmx
+runs at their present sizes ran beside the layouts, and their times were not
+recorded.
 
 Synthesized units in the top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1492,11 +1505,12 @@ its interface ports. No layout of the whole engine was run.
 Place and route
 ~~~~~~~~~~~~~~~
 
-``make pnr`` passes for csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample
-and att. The detailed route of the first tmx attempt ran out of memory, and
-wld, ffn, head, rope, rnd, nrm and spm pass the port and X checks but have not
-been laid out. A layout of about 30,000 cells takes up to two and a half hours
-on the shared machine and peaks near 13 GB, so only one runs at a time.
+``make pnr`` passes for csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample,
+att and wld. tmx missed twice, both times killed for memory in detailed route,
+and its best figure is +85.5 ps of WC setup after global route at one tile
+row. ffn, head, rope, rnd, nrm and spm pass the port and X checks but have no
+passing layout. A layout of about 20,000 cells peaks near 9 GB with three
+route threads, so two run side by side only when nothing else large runs.
 
 Layout sizes
 ~~~~~~~~~~~~

@@ -40,7 +40,9 @@ SN_PARAMS_spm_kv = C_CAP 32 H_CAP 4 F_CAP 336
 # heads. The parameters below exist for this build only. A built lane or row
 # keeps every pipeline stage and adder width, but where lanes meet in a tree
 # the nodes fed only by removed or equal lanes fold away in synthesis.
-SN_LAYOUT_tmx = BUILT_ROWS 3
+# tmx builds one of its 64 tile rows, since the shared part alone is about
+# 18,700 cells (two rows came to 30,165 cells, three to 36,438)
+SN_LAYOUT_tmx = BUILT_ROWS 1
 # att keeps one head of four lanes, so that each first-level adder of the
 # score sum still adds four different products
 SN_LAYOUT_att = BUILT_HEADS 1 BUILT_LANES 4
@@ -54,8 +56,10 @@ SN_LAYOUT_head = H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0
 # sn_dma builds two of the four 32-bit words of its read and write data paths
 SN_LAYOUT_dma = BUILT_WORDS 2
 
-# sn_wld fills two of the eight 32-bit slots of each panel line
-SN_LAYOUT_wld = BUILT_SLOTS 2
+# sn_wld fills two of the eight 32-bit slots of each panel line, builds one
+# of the four line banks, which hold the tile rows of a beat, and lands table
+# reads in a queue of 8 beats instead of 16 (one read chunk at a time)
+SN_LAYOUT_wld = BUILT_SLOTS 2 BUILT_BANKS 1 TBL_DEPTH 8
 SN_LAYOUT_rope = BUILT_LANES 4
 
 # The vector divider of sn_rnd and the RMS scale of sn_nrm are laid out alone
