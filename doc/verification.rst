@@ -1290,12 +1290,13 @@ att          ``BUILT_HEADS 1 BUILT_LANES 4``                               27,43
 ffn          ``COPIES 1``                                                  28,964  3,795  1
 head         ``H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0``                  35,256  4,349  2
 head_sample  None                                                          27,519  3,265  1
-rope         ``BUILT_LANES 4``                                             34,738  3,833  2
+rope         ``BUILT_LANES 2``                                             20,403  2,581  2
 rnd          ``BUILT_LANES 1 DIVIDER 0``                                   31,121  5,031  0
 rnd_vdiv     ``BUILT_LANES 1``                                             13,250  1,708  0
 nrm          ``BUILT_LANES 2 SCALE 0``                                     28,068  4,337  1
 nrm_scale    None                                                          14,187  718    0
-spm          ``C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0``  29,633  4,634  7
+spm          ``C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0``  23,107  3,675  7
+             ``AMAX_SLOTS 16``
 spm_kv       ``C_CAP 16 LINE_LANES 32``                                    20,895  2,051  9
 ===========  ============================================================  ======  =====  ======
 
@@ -1308,9 +1309,13 @@ time. ``sn_tmx`` builds one of its 64 tile rows, a dot row of 32 columns with
 its whole adder tree and one accumulator row, with the accumulator RAM word
 padded past the 4,096-bit line so that the accumulators stay on macros. Its
 shared part alone is about 18,700 cells, and two rows came to 30,165. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
-copy, so both table read stages are laid out. ``sn_spm`` keeps 16 rows, one of
-the eight vector lanes, 32 of the 128 codes of a K/V line and one of the four
-banks of a code slice, and ``sn_nrm`` keeps two lanes so that its sum of
+copy, so both table read stages are laid out. ``sn_rope`` keeps lanes 0 and 1
+of the eight lanes of a beat, each with its table read, both products, the add
+or subtract and the round and clamp, and its cos and sin macros are still
+written eight entries wide. ``sn_spm`` keeps 16 rows, one of the eight vector
+lanes, 32 of the 128 codes of a K/V line, one of the four banks of a code slice
+and the maxima of 16 of the 64 code slots (a block has at most as many rows as
+the context), and ``sn_nrm`` keeps two lanes so that its sum of
 squares keeps a real adder. ``sn_att`` keeps one head with 4 of its 32 lanes,
 the fewest with which each of the eight first-level adders of the score sum
 still adds four different products (lane 5 takes the product of lane 1). Two
@@ -1355,13 +1360,19 @@ spm_kv       K/V bank of  23,764  +51.1     +102.3   +444.9       +31.4        0
 wld          2 of 8       23,022  +191.7    +62.0    +621.0       +16.8        0      1 h 43 min   9.0 GB
              slots, 1 of
              4 banks
+rope         2 of 8       22,189  +216.3    +63.3    +653.3       +14.2        0      1 h 14 min   8.7 GB
+             lanes
 tmx          1 of 64      24,621  +85.5     Met      Not reached  Not reached  3,242  Killed       8.7 GB
              tile rows
 ===========  ===========  ======  ========  =======  ===========  ===========  =====  ===========  ===========
 
 The att time runs from global route and the head_sample time from clock tree
-synthesis, where a stopped run was resumed, spm_kv ran on four cores and wld
-on three. The wld run shared the machine with a second layout. tmx does not
+synthesis, where a stopped run was resumed, spm_kv ran on four cores, and wld
+and rope on three, side by side. rope passes with a hold margin of 30 ps in
+the flow's hold repair (``HOLD_SLACK_MARGIN_rope``). Without it, the first
+rope run met every check but BC hold, where 120 paths from the cos and sin
+collect flops into the table macros ended at -14.6 ps, because the fakeram
+libraries give the same 50 ps hold time at BC as at WC. tmx does not
 pass. Its row gives the run at one tile row, with its cell count from
 synthesis and its slack after global route. Its detailed route was killed by
 the out-of-memory handler at 80% of the first iteration with 3,242 router
@@ -1391,8 +1402,9 @@ answers APB without wait states, so ``prdata`` and ``pslverr`` are decoded from
 the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
 ``sn_cmd``. These pairs are listed with the time left between the APB and unit
 budgets (888 ps and 444 ps). Every other unit boundary is registered. On this
-tree the check passed for head_sample, nrm, ffn, wld, rope, head, rnd, att and
-tmx, with no pair.
+tree the check passed for head_sample, nrm, ffn, wld, rope, head, rnd, att,
+tmx and spm, with no pair, the wld, rope, tmx and spm runs at their present
+sizes.
 
 Netlist X check
 ~~~~~~~~~~~~~~~
@@ -1410,17 +1422,17 @@ tree.
 ===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
 Unit         Cells   Outputs checked  Time   Result  Unit    Cells   Outputs checked  Time   Result
 ===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
-spm          29,357  25               159 s  Pass    wld     19,055  7                --     Pass
+spm          23,107  25               --     Pass    wld     19,055  7                --     Pass
 spm_kv       20,895  1                155 s  Pass    tmx     24,621  6                --     Pass
 head_sample  27,519  1                174 s  Pass    att     27,438  8                216 s  Pass
 nrm          28,068  9                268 s  Pass    head    35,256  8                181 s  Pass
-ffn          28,964  4                224 s  Pass    rope    34,738  2                172 s  Pass
+ffn          28,964  4                224 s  Pass    rope    20,403  2                --     Pass
 rnd          31,121  12               119 s  Pass
 ===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
 
-Every run peaked at 0.4 GB but spm_kv, which peaked at 0.3 GB. The wld and tmx
-runs at their present sizes ran beside the layouts, and their times were not
-recorded.
+Every run peaked at 0.4 GB but spm_kv, which peaked at 0.3 GB. The spm, wld, tmx
+and rope runs at their present sizes ran beside the layouts, and their times
+were not recorded.
 
 Synthesized units in the top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1506,10 +1518,12 @@ Place and route
 ~~~~~~~~~~~~~~~
 
 ``make pnr`` passes for csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample,
-att and wld. tmx missed twice, both times killed for memory in detailed route,
+att, wld and rope. tmx missed twice, both times killed for memory in detailed route,
 and its best figure is +85.5 ps of WC setup after global route at one tile
-row. ffn, head, rope, rnd, nrm and spm pass the port and X checks but have no
-passing layout. A layout of about 20,000 cells peaks near 9 GB with three
+row. ffn, head, rnd, nrm and spm pass the port and X checks but have no
+layout. spm comes to 23,107 cells at its present size, and ffn, rnd and nrm
+(28,964, 31,121 and 28,068 cells) have no layout-only parameter left that
+brings them near 20,000. A layout of about 20,000 cells peaks near 9 GB with three
 route threads, so two run side by side only when nothing else large runs.
 
 Layout sizes

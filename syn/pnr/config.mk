@@ -47,8 +47,9 @@ SN_LAYOUT_tmx = BUILT_ROWS 1
 # score sum still adds four different products
 SN_LAYOUT_att = BUILT_HEADS 1 BUILT_LANES 4
 # The K/V bank of sn_spm is laid out alone as spm_kv, at the same context and
-# line width, and the spm layout leaves it out
-SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0
+# line width, and the spm layout leaves it out. A block has at most as many
+# rows as the context, so only 16 code slots keep their maxima.
+SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0 AMAX_SLOTS 16
 SN_LAYOUT_spm_kv = C_CAP 16 LINE_LANES 32
 SN_LAYOUT_ffn = COPIES 1
 SN_LAYOUT_head = H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0
@@ -60,7 +61,7 @@ SN_LAYOUT_dma = BUILT_WORDS 2
 # of the four line banks, which hold the tile rows of a beat, and lands table
 # reads in a queue of 8 beats instead of 16 (one read chunk at a time)
 SN_LAYOUT_wld = BUILT_SLOTS 2 BUILT_BANKS 1 TBL_DEPTH 8
-SN_LAYOUT_rope = BUILT_LANES 4
+SN_LAYOUT_rope = BUILT_LANES 2
 
 # The vector divider of sn_rnd and the RMS scale of sn_nrm are laid out alone
 # as the units rnd_vdiv and nrm_scale, and their parents leave them out
@@ -104,6 +105,16 @@ CORE_UTILIZATION_head_sample = 20
 CORE_UTILIZATION_att = 20
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.60
+
+# Hold margin
+# The fakeram libraries give the same 50 ps hold time at BC as at WC, and at
+# BC a flop feeding a macro input can lose the little slack that hold repair
+# left after global route. The rope tables lost 14.6 ps in detailed route, so
+# rope is repaired with a margin.
+HOLD_SLACK_MARGIN_rope = 30
+ifneq ($(HOLD_SLACK_MARGIN_$(UNIT)),)
+  export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
+endif
 
 # Corners
 export CORNER = WC

@@ -107,7 +107,7 @@ failed stage. Large images are generated at test time under `build/`.
 | Mutants | every row killed or proved equivalent, at most two waived | 31 rows: 29 killed, 1 equivalent, 1 waived | `make mutants` |
 | Clean `.ci/run`, eight cores | 30 minutes wall, 160 minutes CPU | 46 minutes, 165 minutes, beside two layout routes | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps (2,727,484 cells, 171 macros), measured on the same product RTL | `make synth` |
-| Unit layout at WC and BC | no DRC, no negative slack | 9 of 16 pieces pass, tmx missed twice, 6 not yet laid out | `make pnr` |
+| Unit layout at WC and BC | no DRC, no negative slack | 10 of 16 pieces pass, tmx missed twice, 5 not yet laid out | `make pnr` |
 
 The decode figure is the difference between a job of one step and a job of
 two steps with the same cached prefill, so it holds the second step alone.
@@ -131,10 +131,10 @@ Slack is in ps after detailed route.
 | wld | 2 of 8 slots of a panel line, 1 of 4 line banks, 8-beat table queue | 23,022 | +191.7 | +62.0 | +621.0 | +16.8 | 0 | `make pnr UNIT=wld` |
 | ffn | one SIGMOID copy | not yet laid out | | | | | | `make pnr UNIT=ffn` |
 | head | H 2, 8 of 16 dot MACs, one embedding lane, no sampler | not yet laid out | | | | | | `make pnr UNIT=head` |
-| rope | 4 of 8 lanes | not yet laid out | | | | | | `make pnr UNIT=rope` |
+| rope | 2 of 8 lanes, 30 ps hold repair margin | 22,189 | +216.3 | +63.3 | +653.3 | +14.2 | 0 | `make pnr UNIT=rope` |
 | rnd | 1 of 8 lanes, no divider | not yet laid out | | | | | | `make pnr UNIT=rnd` |
 | nrm | 2 of 8 lanes, no scale | not yet laid out | | | | | | `make pnr UNIT=nrm` |
-| spm | C 16, one vector lane, no K/V bank | not yet laid out | | | | | | `make pnr UNIT=spm` |
+| spm | C 16, one vector lane, no K/V bank, maxima of 16 slots | not yet laid out | | | | | | `make pnr UNIT=spm` |
 | tmx | 1 of 64 tile rows | miss: detailed route killed for memory | +85.5 after global route | | | | | `make pnr UNIT=tmx` |
 
 `doc/verification.rst` (Netlist checks) gives each unit's `make pnr-ports` and `make pnr-xcheck` result.
@@ -144,7 +144,7 @@ Slack is in ps after detailed route.
 | Item | Reason |
 | --- | --- |
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout only the units that pass in the Place and route table are timed |
-| Place and route | tmx missed twice, both detailed routes killed for memory (best +85.5 ps WC setup after global route), and ffn, head, rope, rnd, nrm and spm have no passing layout (doc/verification.rst, Limits of the checks) |
+| Place and route | tmx missed twice, both detailed routes killed for memory (best +85.5 ps WC setup after global route), and ffn, head, rnd, nrm and spm have no layout (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Unit layout) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
 | Gate-level test of tmx | No result, because both Verilator builds of its 350,064-cell netlist were stopped for memory beside layout runs (doc/verification.rst, Limits of the checks) |
