@@ -1189,8 +1189,10 @@ buffer and the norm weights pass so that the arrays the cut parameters shrink
 stay on macros. ``memory_collect`` in Yosys counts 19,584 flop bits in the
 wrapper and 171 macros in the full build, and 15,572 and 89 in the cut build.
 
-``make synth`` of the full build ran on a tree whose product RTL is the same as
-this one's (only checker files differ). It met 2,220 ps at the WC corner with a
+``make synth`` of the full build ran on a tree whose product RTL differs from
+this one's only in checker files and in the layout-only parameters of
+``sn_wld`` (``BUILT_BANKS``, ``TBL_DEPTH``) and ``sn_spm`` (``AMAX_SLOTS``),
+whose defaults keep the earlier logic in a generate branch of its own. It met 2,220 ps at the WC corner with a
 worst setup slack of +192.3 ps and no failing endpoint, at 2,727,484 cells and
 171 macros, with no latch and no problem from the Yosys check. The worst path
 runs in five levels from the scratchpad's read word select to the address pins
@@ -1540,7 +1542,11 @@ divider numerator of ``sn_att`` and the word shift of the ``sn_dma`` realigner.
 In the nrm layout the root takes the unscaled row sum, so it keeps its stages
 and widths but not its data. The four blocks laid out apart from their parents
 leave no layout that holds a whole path across such a cut. No simulation runs
-with a layout parameter below its product value.
+with a layout parameter below its product value, and the bound checkers are
+written for the product sizes (``sn_wld_tbl_chk`` takes the table queue as 16
+beats deep), so they would not hold at a layout size. The flag that selects
+the built maxima in the ``AMAX_SLOTS`` branch of ``sn_spm_code`` has no reset,
+like the RAM data it qualifies.
 
 Cut build not synthesized again
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

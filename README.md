@@ -106,7 +106,7 @@ failed stage. Large images are generated at test time under `build/`.
 | Formal proofs at small sizes | every task passes, every test bug fails its task | 43 of 43 tasks, 24 of 24 test bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 31 rows: 29 killed, 1 equivalent, 1 waived | `make mutants` |
 | Clean `.ci/run`, eight cores | 30 minutes wall, 160 minutes CPU | 46 minutes, 165 minutes, beside two layout routes | `.ci/run` |
-| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps (2,727,484 cells, 171 macros), measured on the same product RTL | `make synth` |
+| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps (2,727,484 cells, 171 macros), on RTL that differs only in layout-only parameters | `make synth` |
 | Unit layout at WC and BC | no DRC, no negative slack | 10 of 16 pieces pass, tmx missed twice, 5 not yet laid out | `make pnr` |
 
 The decode figure is the difference between a job of one step and a job of
