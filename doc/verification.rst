@@ -1161,14 +1161,15 @@ failure of ``make lint``, ``make formal`` or ``make coverage-report`` each made
 the run exit with 1 and name that stage while the other stages ran to their
 end.
 
-The clean run of this tree took 46 minutes and 165 CPU minutes on 8 cores
-(``.ci/run``), from a fresh clone with an empty HOME and only Debian's
-``python3`` (3.13) on the PATH. Every stage passed: lint in 2 minutes, formal
-in 17 (43 of 43 tasks, 24 of 24 planted rows caught), elaboration in 43 and the
-tests in 46 (the model's 145 tests, 12 unit testbenches, 416 of 416 top-level
-tests, the coverage figures of Coverage and the 31 mutant rows). The machine
-was not idle. Two layout routes of three threads each and a netlist build ran
-beside it, and with 15 GB available the elaboration reads ran one at a time.
+The clean run of this tree took 29 minutes and 193 CPU minutes on an idle
+machine with 8 cores and 23 GB available (``.ci/run``), from a fresh clone
+with an empty HOME and only Debian's ``python3`` (3.13) on the PATH. Every
+stage passed: lint in 1 minute, formal in 18 (43 of 43 tasks, 24 of 24 planted
+rows caught), elaboration in 27 with one read at a time, and the tests in 29
+(the model's 145 tests, 12 unit testbenches, 416 of 416 top-level tests, the
+coverage figures of Coverage and the 31 mutant rows). The same run on the same
+RTL and tests, beside two layout routes and a netlist build, took 46 minutes
+and 165 CPU minutes.
 
 Synthesis
 ---------
@@ -1673,10 +1674,9 @@ CI time
 ~~~~~~~
 
 The targets for a clean ``.ci/run`` with an empty HOME are 30 minutes of wall
-time and 160 minutes of user plus system CPU on eight cores. The run of this
-tree took 46 minutes and 165 CPU minutes beside two layout routes and a netlist
-build, so both targets were missed there (Continuous integration). It was not
-repeated on an idle machine. A run on two cores was not measured to its end,
+time and 160 minutes of user plus system CPU on eight cores. The clean run of
+this tree on an idle machine met the wall time with 29 minutes but took 193 CPU
+minutes (Continuous integration). A run on two cores was not measured to its end,
 and its formal stage runs one task at a time.
 
 CI runs the coverage builds only

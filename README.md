@@ -105,7 +105,7 @@ failed stage. Large images are generated at test time under `build/`.
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, `make coverage-report` |
 | Formal proofs at small sizes | every task passes, every test bug fails its task | 43 of 43 tasks, 24 of 24 test bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 31 rows: 29 killed, 1 equivalent, 1 waived | `make mutants` |
-| Clean `.ci/run`, eight cores | 30 minutes wall, 160 minutes CPU | 46 minutes, 165 minutes, beside two layout routes | `.ci/run` |
+| Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 29 minutes, 193 minutes | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps (2,727,484 cells, 171 macros), on RTL that differs only in layout-only parameters | `make synth` |
 | Unit layout at WC and BC | no DRC, no negative slack | 10 of 16 pieces pass, tmx missed twice, 5 not yet laid out | `make pnr` |
 
@@ -158,7 +158,7 @@ Slack is in ps after detailed route.
 | Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Formal) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
 | K/V record checks | The expected K/V lines follow this engine's spill rules, which the interface specification does not fix (doc/verification.rst, Limits of the checks) |
-| CI time | The clean run of this tree took 46 minutes and 165 CPU minutes beside two layout routes, above both targets, and was not repeated on an idle machine (doc/verification.rst, Limits of the checks) |
+| CI CPU time | The clean run of this tree on an idle 8-core machine took 193 CPU minutes, above the 160-minute target, and 29 minutes of wall time (doc/verification.rst, Limits of the checks) |
 | CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Continuous integration) |
 | Mutant run time | The eqy proof of mutant row 28 can run out of its 900 s on a heavily loaded machine (doc/verification.rst, Mutants) |
 | Table load time | The job's tables load one entry per cycle through a 16-beat queue at the start of every job |
