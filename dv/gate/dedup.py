@@ -100,6 +100,13 @@ def main():
                 first[key] = module.name
         if not found:
             break
+
+        # A module merged into a copy that has now been merged in turn points
+        # at the last one, so no cell keeps the name of a removed module
+        for name, target in merged.items():
+            while target in merged:
+                target = merged[target]
+            merged[name] = target
     modules = [module for module in modules if module.name not in merged]
 
     # Kept modules get plain names, numbered where one RTL module has several versions
