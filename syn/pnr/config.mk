@@ -110,8 +110,10 @@ export PLACE_DENSITY = 0.60
 # The fakeram libraries give the same 50 ps hold time at BC as at WC, and at
 # BC a flop feeding a macro input can lose the little slack that hold repair
 # left after global route. The rope tables lost 14.6 ps in detailed route, so
-# rope is repaired with a margin.
+# rope is repaired with a margin. spm's code slots feed its macros from flops
+# in the same way, so spm gets the same margin from its first run.
 HOLD_SLACK_MARGIN_rope = 30
+HOLD_SLACK_MARGIN_spm = 30
 ifneq ($(HOLD_SLACK_MARGIN_$(UNIT)),)
   export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
 endif
