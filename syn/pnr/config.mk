@@ -110,12 +110,29 @@ export PLACE_DENSITY = 0.60
 # The fakeram libraries give the same 50 ps hold time at BC as at WC, and at
 # BC a flop feeding a macro input can lose the little slack that hold repair
 # left after global route. The rope tables lost 14.6 ps in detailed route, so
-# rope is repaired with a margin. spm's code slots feed its macros from flops
-# in the same way, so spm gets the same margin from its first run.
+# rope is repaired with a margin.
 HOLD_SLACK_MARGIN_rope = 30
+# In spm the clock reaches the flops 275 ps (BC) to 372 ps (WC) after the
+# clock port, so after CTS about 1,230 paths from input ports, whose SDC delay
+# is taken from the port clock, fail hold by up to 232 ps. With the margin of
+# 30 ps, repair in CTS reached the tool's cap of 20% new buffers before they
+# were met. spm is therefore repaired without a margin in CTS and with 30 ps
+# from global route on, and each repair may add up to 40% buffers.
 HOLD_SLACK_MARGIN_spm = 30
+CTS_HOLD_MARGIN_spm = 0
+HOLD_BUFFER_PERCENT_spm = 40
 ifneq ($(HOLD_SLACK_MARGIN_$(UNIT)),)
   export HOLD_SLACK_MARGIN = $(HOLD_SLACK_MARGIN_$(UNIT))
+endif
+# syn/pnr/repair_cts.tcl and syn/pnr/repair.tcl apply the two settings
+# below; a unit without them runs the flow's own repair. The hash of the
+# hooks is a variable so that a change to them restarts the flow.
+ifneq ($(CTS_HOLD_MARGIN_$(UNIT))$(HOLD_BUFFER_PERCENT_$(UNIT)),)
+  export SN_CTS_HOLD_MARGIN = $(CTS_HOLD_MARGIN_$(UNIT))
+  export SN_HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(UNIT))
+  export PRE_CTS_TCL = $(SN_ROOT)/syn/pnr/repair_cts.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(SN_ROOT)/syn/pnr/repair.tcl
+  export SN_REPAIR_HOOK = $(firstword $(shell cat $(SN_ROOT)/syn/pnr/repair_cts.tcl $(SN_ROOT)/syn/pnr/repair.tcl | sha256sum))
 endif
 
 # Corners
