@@ -34,31 +34,24 @@ clock, targeted at 450 MHz on ASAP7.
 ## Features
 
 - Greedy generation, sampled generation (exact top-40 on host-supplied random
-  words) and scoring, from a ring of 64-byte descriptors, each job ending with
-  a 16-byte status block and `irq`.
-- Any shape inside the limits of `doc/interface.rst`. The reference shape
-  (L=5, D=128, F=336, H=4, V=192) runs unchanged.
-- Cached decode, where each layer's K/V records spill to memory and are filled
-  back, so a new token costs one row until the window slides.
+  words) and scoring from a ring of 64-byte descriptors. Each job ends with a
+  16-byte status block and `irq`.
+- Any shape inside the limits of `doc/interface.rst`, including the reference
+  shape (L=5, D=128, F=336, H=4, V=192).
+- Cached decode. K/V records spill to memory and are filled back, so a new
+  token costs one row until the window slides.
 - A 64x32 ternary array on 8-bit codes, weight-stationary over blocks of up to
-  64 rows, fed by double-buffered weight panels that prefetch across matmuls.
-- RMSNorm at every width, with the sum of squares scaled to the width and the
-  contract's 24-iteration root.
-- Exact rounding everywhere. Constant divisors use a reciprocal multiply, and
-  variable divisors one reciprocal per vector with quotient and remainder
-  correction.
+  64 rows and fed by double-buffered weight panels.
+- Exact rounding everywhere, and RMSNorm at every width with the sum of
+  squares scaled to the width and the contract's 24-iteration root.
 - Faults (bad descriptor, bad token, trit code 3, SLVERR, DECERR, abort) end
   the job with a coded completion after the bus drains, and the ring goes on.
-- About 670 KiB of scratchpad in SRAM macros behind one wrapper, and a cut
-  build (context 32, 4 heads, FFN 336) for layout.
+- About 670 KiB of scratchpad in SRAM macros, and a cut build (context 32, 4
+  heads, FFN 336) for layout.
 
 ## Running
 
-The test command is:
-
-```
-make lint test elab
-```
+The test command is `make lint test elab`.
 
 | Target | What it runs |
 | --- | --- |
@@ -79,38 +72,34 @@ make lint test elab
 | `make pnr-xcheck` | Netlist of one unit started from X in Icarus, every control output known after reset (outside CI) |
 | `make gate-test` | Reference-shape top-level test with one unit's netlist in the cut build (outside CI) |
 
-`.ci/run` installs make, g++, Verilator, Yosys and ccache from Debian packages
-when they are missing (slang, Verible, sby and eqy must already be installed).
-Where the system Python refuses pip, numpy and pytest come from the Debian
-packages `python3-numpy` and `python3-pytest`. It then runs four stages side
-by side, each with its log in `build/ci`: `make lint`, `make formal`,
-`make elab`, and `make test COVERAGE=1` followed by `make coverage-report` and
-`make mutants`. CI fails when any stage fails and prints the whole log of each
-failed stage. Large images are generated at test time under `build/`.
+`.ci/run` installs make, g++, Verilator, Yosys, ccache, numpy and pytest when
+they are missing (slang, Verible, sby and eqy must already be installed). It
+runs `make lint`, `make formal`, `make elab`, and `make test COVERAGE=1` with
+`make coverage-report` and `make mutants`, as four stages side by side with
+their logs in `build/ci`, and fails when any stage fails.
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits, tokens and status equal to the model | every one | 416 of 416 tests of the top-level list, none expected to fail | `make test COVERAGE=1` in `.ci/run` |
+| Logits, tokens and status equal to the model | every one | 416 of 416 top-level tests | `make test COVERAGE=1` |
 | Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests | `make accept` |
-| Array busy in BitLinear cycles, prefill at T=256, maximum shape | at least 70% | 95.9% (4,743,168 of 4,944,768 cycles) | `make perf` (`prefill_max_t256`) |
-| Cached decode token over its bytes at 16 per cycle, maximum shape, window 256 | at most 1.25 | 1.09 (1,185,017 cycles for 17,460,016 bytes) | `make perf` (`decode_max_w256_gen2_kv` less `gen1_kv`) |
-| The same at a window of 9 | at most 1.25 | 1.07 (941,064 cycles for 14,059,312 bytes) | `make perf` (`decode_max_gen2_kv` less `gen1_kv`) |
-| Abort to idle with the status written | 2,000 cycles | 536 cycles at most (`abort_on_kv_spill_gaps`) over the 189 tests that `run_top.py -k abort` selects | `make test COVERAGE=1` |
+| Array busy in BitLinear cycles, prefill at T=256, maximum shape | at least 70% | 95.9% | `make perf` |
+| Cached decode token over its bytes at 16 per cycle, maximum shape, window 256 | at most 1.25 | 1.09 | `make perf` |
+| The same at a window of 9 | at most 1.25 | 1.07 | `make perf` |
+| Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 189 abort tests | `make test COVERAGE=1` |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines covered | 90% | 97.9% of 3,792, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
-| RTL branches covered | 90% | 96.5% of 1,851, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
+| RTL lines and branches covered | 90% each | 97.9% of 3,792 lines, 96.5% of 1,851 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, `make coverage-report` |
-| Formal proofs at small sizes | every task passes, every test bug fails its task | 43 of 43 tasks, 24 of 24 test bugs | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 31 rows: 29 killed, 1 equivalent, 1 waived | `make mutants` |
+| Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 43 of 43 tasks, 24 of 24 bugs | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 29 killed, 1 equivalent, 1 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 29 minutes, 193 minutes | `.ci/run` |
-| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps (2,727,484 cells, 171 macros), on RTL that differs only in layout-only parameters | `make synth` |
+| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on RTL that differs only in layout-only parameters | `make synth` |
 | Unit layout at WC and BC | no DRC, no negative slack | 10 of 16 pieces pass, tmx missed twice, 5 not yet laid out | `make pnr` |
 
-The decode figure is the difference between a job of one step and a job of
-two steps with the same cached prefill, so it holds the second step alone.
+The decode figure is the difference between a job of one step and one of two
+steps with the same cached prefill, so it holds the second step alone.
 
 ## Place and route
 
@@ -149,16 +138,16 @@ Slack is in ps after detailed route.
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
 | Gate-level test of tmx | No result, because both Verilator builds of its 350,064-cell netlist were stopped for memory beside layout runs (doc/verification.rst, Limits of the checks) |
 | Netlist checks on earlier RTL | Several `make gate-test` and `make pnr-xcheck` results come from earlier versions of the RTL (doc/verification.rst, Netlist checks) |
-| RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is this block's reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
-| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so the maximum-shape jobs of `make accept` are cut short (doc/verification.rst, Performance and acceptance) |
-| Abort proof windows | The abort proofs are bounded and small, and later aborts rest on the simulation checker `sn_cmd_abort_chk` (doc/verification.rst, Limits of the checks) |
+| RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is our reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
+| Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so these jobs of `make accept` are cut short (doc/verification.rst, Limits of the checks) |
+| Abort proof windows | The abort proofs are bounded and small, and aborts outside their windows rest on `sn_cmd_abort_chk` in simulation (doc/verification.rst, Limits of the checks) |
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items in functions evaluated from continuous assignments, so a few count as missed (doc/verification.rst, Coverage) |
-| Requests that meet | Some meeting points of the interface specification have no test (doc/verification.rst, Requests that meet) |
-| Counter checks | High counter words are only read at zero and some abort tests do not check the counters to the cycle (doc/verification.rst, Limits of the checks) |
-| Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Formal) |
+| Requests that meet | Some meeting points of the interface specification have no test (doc/verification.rst, Limits of the checks) |
+| Counter checks | High counter words are only read at zero, and some abort tests do not check the counters to the cycle (doc/verification.rst, Limits of the checks) |
+| Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Limits of the checks) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
 | K/V record checks | The expected K/V lines follow this engine's spill rules, which the interface specification does not fix (doc/verification.rst, Limits of the checks) |
 | CI CPU time | The clean run of this tree on an idle 8-core machine took 193 CPU minutes, above the 160-minute target, and 29 minutes of wall time (doc/verification.rst, Limits of the checks) |
-| CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Continuous integration) |
-| Mutant run time | The eqy proof of mutant row 28 can run out of its 900 s on a heavily loaded machine (doc/verification.rst, Mutants) |
-| Table load time | The job's tables load one entry per cycle through a 16-beat queue at the start of every job |
+| CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Limits of the checks) |
+| Mutant run time | The eqy proof of mutant row 28 can run out of its 900 s on a heavily loaded machine (doc/verification.rst, Limits of the checks) |
+| Table load time | The tables load one entry per cycle through a 16-beat queue at the start of every job (doc/architecture.rst, Table loader) |
