@@ -4,8 +4,8 @@ Verification
 We check the engine against one transaction-level reference model, a Python
 implementation of the INT-C16 integer contract v1.1 generalized to every shape
 of the interface specification. The model and the top-level tests were written
-from the specification alone, without the RTL. Expected values always come from
-the model or from an implementation written independently of the design, never
+from the specification alone, without the RTL. Expected values come from the
+model or from an implementation written independently of the design, never
 from the design itself.
 
 Reference model
@@ -13,40 +13,32 @@ Reference model
 
 ``dv/model/sn_model`` holds the model. Every rounding uses the contract's R on
 Python integers, and numpy int64 is used only where the operand bound is below
-2^63 (each such site states its bound and checks it at run time). The model
-reads an image as the engine does, ignoring the bits of a container above the
-field width, and runs the contract's state schedule: the whole prefix K/V of a
-layer first, then each query row in order. ``jobs.py`` runs greedy, sampled and
-scoring jobs on the ring and predicts the status block, including
-BAD_DESCRIPTOR, BAD_TOKEN and BAD_TRIT.
+2^63 (each such site checks its bound at run time). Like the engine, the model
+ignores container bits above the field width, and it follows the contract's
+state schedule (the whole prefix K/V of a layer, then each query row in
+order). ``jobs.py`` runs greedy, sampled and scoring jobs on the ring and
+predicts the status block, including BAD_DESCRIPTOR, BAD_TOKEN and BAD_TRIT.
 
-``make model-test`` runs the model's own tests. They check every R site against
-a brute-force definition for every sign and tie, and the corner values of the
-requirements:
-
-- ties with 2r = d and negative numerators at each divisor
-- an all-zero vector with m = 1
-- residuals at +524287 and -524288
-- score deltas giving j of 1024 and 1025
-- a dequantization that needs the clamp
-
-They also check the layout of the reference shape (283,804 bytes and the
-contract's offsets), the tables, the window rules, and a second, scalar model
-that agrees with the vectorized one bit for bit.
+``make model-test`` checks every R site against a brute-force definition for
+every sign and tie, and the corner values: ties with 2r = d and negative
+numerators at each divisor, an all-zero vector with m = 1, residuals at
++524287 and -524288, score deltas giving j of 1024 and 1025, and a
+dequantization that needs the clamp. It also checks the reference-shape layout
+(283,804 bytes at the contract's offsets), the tables, the window rules, and a
+second, scalar model that must agree with the vectorized one bit for bit.
 
 RMSNorm
 ~~~~~~~
 
-The model computes the RMSNorm of the interface specification (Arithmetic,
-RMSNorm) as ``u = R(8 ΣX², H) + 4295`` and takes ``floor(sqrt(u))`` with
-``math.isqrt``, which equals the contract's 24-iteration restoring root because
-``u`` stays below 2^47 at every width. The scalar model works from
-``R(256 ΣX², D) + 4295`` with a restoring root of its own, so the two share
-nothing but R and S. Both run the rows below, whose ``u``, ``r`` and outputs
-were worked out from the specification on Python integers. The tests also check
-that both forms of the sum agree on random rows at every width and equal
-``2 ΣX² + 4295`` at D = 128, and that the restoring root matches
-``math.isqrt`` on each side of the squares it meets.
+The model computes ``u = R(8 ΣX², H) + 4295`` (interface specification,
+Arithmetic) and takes ``math.isqrt(u)``, which equals the contract's
+24-iteration restoring root because ``u`` stays below 2^47 at every width. The
+scalar model works from ``R(256 ΣX², D) + 4295`` with a restoring root of its
+own, so the two share only R and S. Both run the rows below, worked out from
+the specification on Python integers. The tests also check that both sums
+agree on random rows at every width and equal ``2 ΣX² + 4295`` at D = 128, and
+that the restoring root matches ``math.isqrt`` on each side of the squares it
+meets.
 
 ===============================  ==============  =================  =========  ==============================================
 Row                              H               ``u``              ``r``      What it checks
@@ -67,12 +59,12 @@ X = (±5137, 0, ...), w = -32768  16              13,198,679         3632       
 Test cases
 ----------
 
-``dv/model/gen_case.py`` writes one case directory per test at test time. The
-images are random: ternary codes, E8 codes including negative values, scales,
-norm weights, EXP and SIGMOID from the contract's offline definitions, and cos
-and sin from the rule of the interface specification, all evaluated with the
-decimal module. A ``stress`` profile drives activations to saturation and score
-deltas past 1024, and makes every argmax a tie.
+``dv/model/gen_case.py`` writes one case directory per test at test time, from
+random images: ternary codes, E8 codes including negative values, scales, norm
+weights, EXP and SIGMOID from the contract's offline definitions, and cos and
+sin from the rule of the interface specification, all evaluated with the
+decimal module. The ``stress`` profile drives activations to saturation and
+score deltas past 1024, and makes every argmax a tie.
 
 =================  ===========================================================================================
 File               Content
@@ -91,38 +83,33 @@ File               Content
                    written (``-``), with the spills of each step as comments
 =================  ===========================================================================================
 
-The host program waits for ``irq`` for the cycles that ``gen_case.py``
-estimates for the ring (``cycles_bound``), a generous wait rather than a
-performance target. It takes four times the weight stream, the array,
-attention and the head, and adds the waits and vector passes of every layer and
-step with a full 200-cycle memory round trip for each wait, which is where deep
-narrow jobs spend most of their time. It bounds every job the generator can
-draw. Over the generated tests of the top-level list the closest a job came was
-0.68 of its wait (``kv_spill_ffn_decode_h16``, whose ``+aw_hold`` no estimate
-sees), and ``run_top.py`` stops a test at three times the wait plus
-100,000 cycles, so a hung engine fails.
+The interrupt wait (``cycles_bound``) is a generous bound, not a performance
+target. It takes four times the weight stream, array, attention and head, and
+adds the waits and vector passes of every layer and step with a 200-cycle
+memory round trip per wait, where deep narrow jobs spend most of their time.
+In the top-level list the closest a job came was 0.68 of its wait
+(``kv_spill_ffn_decode_h16``, whose ``+aw_hold`` no estimate sees).
+``run_top.py`` stops a test at three times the wait plus 100,000 cycles, so a
+hung engine fails.
 
 Chosen rows
 ~~~~~~~~~~~
 
-Three options set chosen values over the random image.
-``--embed-row TOKEN:SCALE:CODES`` gives one token its E8 row and scale, and
-``--norm-row NORM:WEIGHTS`` gives one norm (0 to 2L, or ``all``) its weights. A
-list is padded with zeros, and a last value written ``V*`` fills the rest of
-the row, so ``--embed-row 3:132104:127*`` makes token 3 a constant row.
-``--matrix-fill LAYER,MATRIX=TRIT`` puts one trit in every weight of a matrix.
-The first norm sees the embedding ``X = S(R(e g, 4096))``, so with e = 127,
-g = 132104 gives X = 4096 and g = 165680 gives 5137, while g = 4096 passes e
-through unchanged.
+``--embed-row TOKEN:SCALE:CODES`` gives one token its E8 row and scale,
+``--norm-row NORM:WEIGHTS`` gives one norm (0 to 2L, or ``all``) its weights,
+and ``--matrix-fill LAYER,MATRIX=TRIT`` puts one trit in every weight of a
+matrix. A list is padded with zeros, and a last value ``V*`` fills the row, so
+``--embed-row 3:132104:127*`` makes token 3 a constant row. The first norm
+sees ``X = S(R(e g, 4096))``, so with e = 127, g = 132104 gives X = 4096 and
+g = 165680 gives 5137, while g = 4096 passes e through.
 
-The ``norm_`` tests use these options at L = 1 or 2 with F = 48 and V = 68.
-Every prompt starts with the chosen token, and in a scoring job the logits of
-row 0 depend on nothing else of the prompt. The model's tests build each
-``norm_`` image from its line in the test list and check that the intended row
-reaches the norm, because a change to the random draw could move it. Each case
-was also generated with the rule misread in the model, and the table gives the
-misreadings that change its expected memory. A misreading that leaves ``r``
-unchanged for the row cannot show in its case.
+The ``norm_`` tests use these options at L = 1 or 2, F = 48 and V = 68. Every
+prompt starts with the chosen token, and in a scoring job the logits of row 0
+depend on nothing else. The model's tests rebuild each ``norm_`` image from
+its list line and check that the intended row reaches the norm. Each case was
+also generated with the rule misread in the model, and the table gives the
+misreadings that change its expected memory (one that leaves ``r`` unchanged
+cannot show).
 
 ========================  ============================================================  ============================================================
 Test                      Row and mode                                                  Misreadings it shows
@@ -142,66 +129,57 @@ Test                      Row and mode                                          
                           scoring
 ========================  ============================================================  ============================================================
 
-The two ``norm_rail`` tests use the stress image of seed 23, where token 3 is a
-constant row of e = ±127 at g = 262143 and every weight of o in layer 0 is +1.
-Every element of the attention branch then takes the same value and saturates
-the residual on the rail of the embedding, so rows 0 to 2 of the prompt 3, 3,
-3, 10 are full scale.
+The two ``norm_rail`` tests use the stress image of seed 23, where token 3 is
+a constant row of e = ±127 at g = 262143 and every weight of o in layer 0 is
++1, so the attention branch saturates the residual on the rail of the
+embedding in rows 0 to 2 of the prompt 3, 3, 3, 10.
 
 Rings, placement and hand-written cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``--mode`` and ``--context`` take a comma separated list that gives job i its
-i-th entry, so one ring can mix modes and context lengths. ``--ring-base`` and
-``--data-base`` move the ring and the buffers, and the ``audit_high_addresses``
-tests put the ring in the last 256 bytes of the 32-bit space and every buffer
-above 2 GiB. ``--container-junk`` sets random bits, which the engine must
-ignore, above the field of every container in the image (alpha, g, cos, sin,
-EXP and SIGMOID).
+``--mode`` and ``--context`` take a comma-separated list, one entry per job.
+``--ring-base`` and ``--data-base`` move the ring and the buffers (the
+``audit_high_addresses`` tests use the last 256 bytes of the 32-bit space for
+the ring and put every buffer above 2 GiB). ``--container-junk`` sets random
+bits above the field of every image container (alpha, g, cos, sin, EXP and
+SIGMOID). ``--chain`` makes job i take as its prompt the whole sequence that
+job i - 1 left in the shared buffers of job 0, and the model runs each job on
+the memory the jobs before it wrote. The model's tests replay such a ring from
+``memory.hex`` alone and compare the result with ``expect.hex``. It takes only
+generation jobs without the cache or faults, and ``meet_chain`` runs it as a
+hand-written case without ``results.txt``, whose per-job counts the
+overlapping buffers would confuse.
 
-``--chain`` makes the jobs of a ring share the token and logits buffers of job
-0. Job i takes P from the P + N of job i - 1, so its prompt is the whole
-sequence that job left, and the model runs each job on the memory the jobs
-before it wrote. The model's tests replay such a ring from ``memory.hex`` alone
-and compare the result with ``expect.hex``. The option holds only generation
-jobs without the cache and without faults, and ``meet_chain`` runs it as a
-hand-written case without ``results.txt``, because its overlapping buffers
-would confuse the scoreboard's count of tokens and rows per job.
-
-Cases with a host program written by hand are kept in ``dv/tests/cases``. If
-such a case needs a model image, its folder also holds a ``model.txt`` with the
-``gen_case.py`` arguments, and the runner builds the image and expected memory
-at test time. Rows of an optional ``expect_patch.hex`` then replace the
-expected rows at the same address, for memory that the program changes (for
-example a status write that the memory model fails).
+Hand-written cases are kept in ``dv/tests/cases``. A ``model.txt`` there holds
+``gen_case.py`` arguments, from which the runner builds the model image and
+expected memory at test time, and rows of an optional ``expect_patch.hex``
+replace expected rows that the program changes (for example a status write
+that the memory model fails).
 
 Top-level testbench
 -------------------
 
 ``dv/tb/tb_top.sv`` is module-based SystemVerilog on Verilator with assertions
 on. It connects ``sn_top`` to an AXI4 memory model, runs ``apb.txt`` through
-APB4 tasks, bounds each test with a cycle watchdog, and compares every byte of
-``expect.hex`` at the end. ``dv/tests/run_top.py`` builds the testbench once
-per build (full, cut and stub), the full one first, and runs
-``dv/tests/top_tests.txt`` in parallel as each build is ready. Each line gives
-the build, the ``gen_case.py`` arguments or a hand-written case, the plusargs
-and the expected outcome, and every line is expected to pass. The stub build
-(``tb_stub``, ``tb_stub_reset``, ``tb_stub_commands``) runs the testbench
-against a behavioural stand-in for ``sn_top`` (``dv/tb/tb_stub_engine.sv``) to
-check the memory model, error injection, reset handling and host commands.
+APB4 tasks under a cycle watchdog and compares every byte of ``expect.hex`` at
+the end. ``dv/tests/run_top.py`` builds the testbench for the full, cut and
+stub builds and runs ``dv/tests/top_tests.txt`` in parallel as each build is
+ready. A line gives the build, the ``gen_case.py`` arguments or a hand-written
+case, the plusargs and the expected outcome, and every line must pass. The
+stub tests (``tb_stub``, ``tb_stub_reset``, ``tb_stub_commands``) check the
+memory model, error injection, reset handling and host commands against a
+behavioural stand-in for ``sn_top`` (``dv/tb/tb_stub_engine.sv``).
 
 Memory model
 ~~~~~~~~~~~~
 
-The memory model checks the AXI rules of the interface specification (Ports,
-AXI4 behaviour) on every beat, and ``tb_axi_chk`` fails a test with more than
-16 read bursts between the AR handshake and the last R beat and logs the
-largest number seen (``max_reads_open``). Bus timing is drawn from ``+seed`` by
-a splitmix64 generator of its own, so the stimulus does not depend on
-Verilator's ``--x-initial unique`` and ``--x-assign unique`` values. An error
-range in a case's ``errors.txt`` answers every beat of a burst that touches it
-with SLVERR or DECERR, or with ``RBEAT`` in place of ``R`` only the read beats
-inside the range, so an error can land on a later beat of a burst.
+The memory model checks the AXI rules of the interface specification on every
+beat, and ``tb_axi_chk`` fails a test with more than 16 read bursts open
+between AR and the last R beat (the log gives ``max_reads_open``). Bus timing
+comes from ``+seed`` through a splitmix64 generator of its own, independent of
+Verilator's ``--x-initial unique`` and ``--x-assign unique``. An error range
+in ``errors.txt`` answers every beat of a burst that touches it with SLVERR or
+DECERR, or with ``RBEAT`` only the read beats inside the range.
 
 ===============================  ====================================================================================
 Plusarg                          Effect
@@ -224,28 +202,27 @@ Plusarg                          Effect
 Host program
 ~~~~~~~~~~~~
 
-Besides register writes, reads with expected values and waits for ``irq`` and
-idle, ``apb.txt`` can check the level of ``irq`` (``IRQ 0``, ``IRQ 1``) or that
-a register is nonzero or differs from a value (``RNZ``, ``RNE``), and wait for
-a write burst at an address (``WAIT_AW``), for the count-th burst in a region
-(``WAIT_BURST AR|AW first last count limit``) or for quiet cycles on every
-channel (``WAIT_QUIET``). ``RESET <cycles>`` resets the engine and the memory
-model and goes on in the first cycle after reset, and its ``DURING`` and
-``ACROSS`` forms place an APB access inside the pulse or in its setup phase
-just before it, where it may not see PREADY.
-``RACE register data address offset`` writes ``IRQ_STATUS`` or ``ERR_CODE``
-exactly ``offset`` cycles after the AW handshake of the burst at ``address``.
-``OUTCOME address code...`` requires one of the codes in a status block and
-selects the lines written ``?CODE`` that follow.
+Besides writes, reads with expected values and waits for ``irq`` and idle,
+``apb.txt`` can check ``irq`` (``IRQ 0``, ``IRQ 1``) or that a register is
+nonzero or differs from a value (``RNZ``, ``RNE``), and wait for a write burst
+at an address (``WAIT_AW``), for the count-th burst in a region
+(``WAIT_BURST AR|AW first last count limit``) or for quiet cycles
+(``WAIT_QUIET``). ``RESET <cycles>`` resets engine and memory model and goes
+on in the first cycle after reset, and ``DURING`` and ``ACROSS`` place an APB
+access inside the pulse or in its setup phase just before it, where it may not
+see PREADY. ``RACE register data address offset`` writes ``IRQ_STATUS`` or
+``ERR_CODE`` exactly ``offset`` cycles after the AW handshake of the burst at
+``address``. ``OUTCOME address code...`` accepts any of the codes in a status
+block and selects the lines written ``?CODE`` that follow.
 
 ``gen_case.py --abort-after N`` writes ``ABORT`` N cycles after the doorbell,
 and ``--abort-on EVENT[:COUNT][:DELAY]`` DELAY cycles after the COUNT-th burst
-of job 0 in the region of ``weight`` (the trits, or one matrix as in
-``weight.1.down``, without the lines it shares with its neighbours),
-``kv-spill``, ``kv-fill`` or ``logits``. Attention moves nothing over the bus,
-so ``attention.L`` waits for the first q read of layer L and then for DELAY
-quiet cycles. ``--abort-meets-end`` lets job 0 end with ABORTED or its own OK,
-and the program reads the registers of the outcome that ``OUTCOME`` finds.
+of job 0 in the ``weight`` region (the trits, or one matrix as in
+``weight.1.down`` without the lines it shares with its neighbours),
+``kv-spill``, ``kv-fill`` or ``logits``. ``attention.L`` waits for the first q
+read of layer L and then DELAY quiet cycles. ``--abort-meets-end`` lets job 0
+end with ABORTED or OK, and the program reads the registers of the outcome
+that ``OUTCOME`` finds.
 
 Scoreboard
 ~~~~~~~~~~
@@ -253,78 +230,71 @@ Scoreboard
 The scoreboard compares memory with ``expect.hex`` under its mask. It counts
 the tokens and rows of each job answered OKAY from the first and checks the
 count against the status block, the model's range in ``results.txt`` and the
-fault-free run. A job that ends with OK must have written its whole result, so
-its ``GENERATED``, ``SCORED`` and logits rows equal the fault-free run's. After
-a failed status write the block issued on W is checked in place of memory. A
-status block issued while a data write of its job is unanswered is an error,
-and so is any write of a job after its status block.
+fault-free run. A job that ends with OK must equal the fault-free run in
+``GENERATED``, ``SCORED`` and logits rows. After a failed status write the
+block issued on W is checked instead. A status block issued while a data write
+of its job is unanswered is an error, and so is any write of a job after its
+status block.
 
-Every write beat is checked against the strobe rule of the interface
-specification. A beat with any strobe clear may write only generated tokens of
-a job, a beat with every strobe set may not touch a generated token, and no
-strobe may touch a prompt token, so the neighbour of a token at an odd index is
-never written. The check takes the buffers from ``results.txt``, so it is off
-in hand-written cases without one.
+Every write beat is checked against the strobe rule. A beat with any strobe
+clear may write only generated tokens, a beat with every strobe set may not
+touch a generated token, and no strobe may touch a prompt token, so the
+neighbour of a token at an odd index is never written. The check needs
+``results.txt``, so it is off in hand-written cases without one.
 
 K/V records
 ~~~~~~~~~~~
 
-``kv_expect.hex`` lists every line of every K/V buffer by the spill rules of
-the microarchitecture document (Job loop). A job whose last step has n tokens
-leaves the records of positions 0 to min(n, C - 1) - 1 in every layer, and none
-when P >= C, each written once by a step whose window starts at token 0, and
-``gen_case.py`` takes every record from a run of that step's own window
-(``kv_spills`` in ``jobs.py``). At the end of the test a record line must hold
-the model's K codes, V codes and maxima (only the padding after the maxima is
-masked), and every other line must still hold the fill, whether or not the
-window slid later. For example, ``kv_aw_stall_p15`` (P = 15, C = 16, three
-steps) must leave positions 0 to 14 of its five layers as records and position
-15 at the fill.
+``kv_expect.hex`` follows the spill rules of the microarchitecture document
+(Job loop). A job whose last step has n tokens leaves the records of positions
+0 to min(n, C - 1) - 1 in every layer (none when P >= C), each written once by
+a step whose window starts at token 0, and ``gen_case.py`` takes each record
+from a run of that window (``kv_spills`` in ``jobs.py``). At the end a record
+line must hold the model's K codes, V codes and maxima (the padding is
+masked), and every other line the fill. For example, ``kv_aw_stall_p15``
+(P = 15, C = 16, three steps) leaves positions 0 to 14 of its five layers as
+records and position 15 at the fill.
 
-A record may also keep the fill (``?``) after a bus error, for the step the job
-stopped in and later steps, and in every line of an aborted job, because the
-model cannot tell how far the job got. A job that ends with OK after an
-``ABORT`` that met its end must hold every record. A generation job finds
-BAD_TOKEN and BAD_TRIT in its first step. After BAD_TOKEN every line is marked
-``-`` (never written), because every window row is embedded before layer 0
-starts. After BAD_TRIT in matrix m of layer l, the first step's records of
-layers 0 to l - 1 are marked ``?``, and so is layer l unless m is k or v,
-because a spill queued at the fault may be issued or dropped (the interface
-specification, Faults), and every other line is marked ``-``. These records
-come from a run of the window with code 3 read as 0, which cannot change them.
+After a fault some lines are relaxed. A record may keep the fill (``?``) from
+the step of a bus error on and in every line of an aborted job, but a job that
+ends OK after an ``ABORT`` that met its end must hold every record. BAD_TOKEN
+and BAD_TRIT are found in the first step. After BAD_TOKEN no line may be
+written (``-``), because every window row is embedded before layer 0. After
+BAD_TRIT in matrix m of layer l, the first step's records of layers 0 to l - 1
+are ``?``, and so is layer l unless m is k or v, because a queued spill may be
+issued or dropped (interface specification, Faults). Every other line is
+``-``. The BAD_TRIT records come from a run with code 3 read as 0, which
+cannot change them.
 
 The memory model also checks every K/V write beat as it is taken, error
-responses included. A line marked ``-`` must never be written, and any other
-line at most once between resets, with its record under the mask, because a
-spill copies finished records and a line written twice would otherwise show
-only its last value. A read burst that overlaps a K/V write burst whose
-response has not been taken fails the test (a write taken on AW in the same
-cycle counts as unanswered), because a slave may answer a read ahead of an
-earlier write.
+responses included. A ``-`` line must never be written, and any other line at
+most once between resets and with its record, because a second write would
+hide the first. A read burst that overlaps a K/V write burst whose response is
+still owed fails the test (a write taken on AW in the same cycle counts),
+because a slave may answer a read ahead of an earlier write.
 
-The log counts each kind of line (``kv_lines_records``, ``kv_lines_fill``,
+The log counts the lines (``kv_lines_records``, ``kv_lines_fill``,
 ``kv_lines_untouched`` for lines that kept the fill where allowed,
 ``kv_lines_unknown`` for an empty mask, zero in every generated case, and
-``kv_lines_record_as_fill``) and the beats and bursts checked as taken
-(``kv_writes_checked``, ``kv_reads_checked``). The 82 tests of the top-level
-list that use ``--kv``, slide, decode or have a bad token or trit passed in the
-plain build with 45,554 record lines, 38,648 lines that must keep the fill,
-2,570 lines of aborted or failed jobs left at the fill, and 45,555 K/V write
-beats, one of them before the reset of ``reset_write``. No record line equalled
-the fill.
+``kv_lines_record_as_fill``) and the checked beats and bursts
+(``kv_writes_checked``, ``kv_reads_checked``). The 82 tests that use ``--kv``,
+slide, decode or have a bad token or trit passed in the plain build with
+45,554 record lines, 38,648 fill lines, 2,570 lines of aborted or failed jobs
+left at the fill and 45,555 K/V write beats (one before the reset of
+``reset_write``). No record line equalled the fill.
 
 Interrupt, counter and abort checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``+cycle_check`` the testbench keeps its own copy of ``STATUS``,
 ``RING_HEAD``, ``IRQ_STATUS`` and ``CNT_CYCLES`` by the cycle rules of the
-interface specification (Register map, Completion and Counters), built only
-from the APB writes, the descriptor requests on AR and the status write of each
-job with its code and response. ``ABORT`` only clears ``ENABLE`` in the copy,
-also when the same write sets bit 0, and registers are decoded from ``paddr``
-bits 11:2. The testbench checks the following:
+interface specification, built only from the APB writes, the descriptor
+requests on AR and each status write with its code and response. ``ABORT``
+only clears ``ENABLE`` in the copy, also when the same write sets bit 0, and
+registers are decoded from ``paddr`` bits 11:2. It checks the following:
 
-- every ``STATUS`` and ``RING_HEAD`` read returns the value of its access cycle
+- every ``STATUS`` and ``RING_HEAD`` read returns the value of its access
+  cycle
 - ``irq`` equals ``IRQ_STATUS & IRQ_ENABLE`` in every cycle, with ``DONE`` or
   ``ERROR`` set on the job's last ``BUSY`` edge
 - the first descriptor ``arvalid`` comes in cycle t + 5 after a doorbell in
@@ -332,44 +302,41 @@ bits 11:2. The testbench checks the following:
 - ``CNT_CYCLES`` read at the end equals the copy exactly
 - bits 31:16 of every counter's high word read zero (also under ``+counters``)
 
-A ``RACE`` test enables only its job's bit onto ``irq`` and writes around the
-completion edge s (b + 2 after the status response in cycle b, b + 4 after an
-error response). A write in cycle s or earlier must leave the new bit or error
-in place, and one in cycle s + 1 or later must clear it. A cleared bit must
-drop ``irq`` from the next cycle, a cleared log must leave ``irq`` high, and a
-kept log must hold the code of the status block, with ``RING_ERR`` after a
-failed status write. Each race test fails unless it has writes in both s and
-s + 1.
+A ``RACE`` test enables only its job's bit and writes around the completion
+edge s (b + 2 after the status response in cycle b, b + 4 after an error
+response). A write in cycle s or earlier must leave the new bit or error in
+place, and one in s + 1 or later must clear it. A cleared bit drops ``irq``
+from the next cycle, a cleared log leaves ``irq`` high, and a kept log holds
+the code of the status block (``RING_ERR`` after a failed status write). Each
+race test must have writes in both s and s + 1.
 
-``+counter_check`` implies ``+cycle_check`` and adds two checks. ``CNT_BUSY``
-must equal ``busy_cycles`` of ``meta.txt`` as ``gen_case.py`` counts it by the
-Counters rule, or with an aborted job lie between the count of the other jobs
-(``busy_cycles_min``) and that count plus the aborted job's fault-free run
-(``busy_cycles_max``). ``CNT_BITLINEAR`` must lie between ``CNT_BUSY`` and
-``CNT_CYCLES``. ``--axi-error-on status`` answers the status write of job 0
-with the response of ``--axi-error`` and leaves its code at OK. The scoreboard
-then checks the beat that was issued, ``CNT_BUSY`` must count both jobs in
-full, and the program reads ``IRQ_STATUS``, the error log and ``RING_HEAD``
-while job 1 still runs, because the ``DONE`` of job 1 would hide a missing
-``DONE`` of job 0.
+``+counter_check`` turns on ``+cycle_check`` and adds two checks. ``CNT_BUSY``
+must equal ``busy_cycles`` of ``meta.txt``, or with an aborted job lie between
+the count of the other jobs (``busy_cycles_min``) and that count plus the
+aborted job's fault-free run (``busy_cycles_max``). ``CNT_BITLINEAR`` must lie
+between ``CNT_BUSY`` and ``CNT_CYCLES``. ``--axi-error-on status`` answers the
+status write of job 0 with the ``--axi-error`` response and keeps code OK.
+Then the issued beat is checked, ``CNT_BUSY`` must count both jobs in full,
+and the program reads ``IRQ_STATUS``, the error log and ``RING_HEAD`` while
+job 1 still runs, where the ``DONE`` of job 1 cannot hide a missing ``DONE``
+of job 0.
 
-For every ``ABORT`` written while a job runs (a descriptor was requested after
-the last status write response) the time to idle, from the write's access
-cycle to the first cycle in which ``BUSY`` reads 0, must be at most 2,000
-cycles, and with ``ERROR`` enabled and ``irq`` low at the write, ``irq`` must
-rise in exactly that cycle. No read burst may be open when the aborted job
-raises its status write on AW (a last R beat in the same cycle counts as done).
-The log gives ``METRIC abort_cycles`` and the bursts open at the write
-(``abort_reads_open``, ``abort_writes_open``), and an ``ABORT`` with no job
-seen running is not measured. The bound checker ``sn_cmd_abort_chk`` also runs
-the three abort properties of the formal harness in every top-level test, with
-``ring.complete`` due within 1,999 cycles of the write.
+An ``ABORT`` written while a job runs (a descriptor was requested after the
+last status write response) must bring ``BUSY`` to 0 within 2,000 cycles of
+its access cycle. With ``ERROR`` enabled and ``irq`` low at the write, ``irq``
+must rise in exactly that cycle, and no read burst may be open when the job
+raises its status write on AW (a last R beat in the same cycle counts as
+done). The log gives ``METRIC abort_cycles``, ``abort_reads_open`` and
+``abort_writes_open``, and an ``ABORT`` with no job seen running is not
+measured. ``sn_cmd_abort_chk`` also runs the three abort properties of the
+formal harness in every top-level test, with ``ring.complete`` due within
+1,999 cycles of the write.
 
 Checks shown to fail
 ~~~~~~~~~~~~~~~~~~~~
 
-Each check was run against a fault planted in an uncommitted copy of the
-testbench, model or case, and the same copies with nothing planted passed.
+Each check failed on a fault planted in an uncommitted copy of the testbench,
+model or case, and the same copies without it passed.
 
 =========================  ====================================================================================  ========================================================
 Check                      Plant                                                                                 Result
@@ -397,10 +364,9 @@ Soak case                  ``soak_s1_012`` with a logit bit, ``busy_cycles`` or 
 Tests by feature
 ----------------
 
-The top-level list (``dv/tests/top_tests.txt``) holds 416 tests. The table
-groups them by the feature they aim at, although every test also runs the
-scoreboard, the strobe, K/V and bus checks above. A trailing ``*`` stands for a
-family of names.
+The top-level list holds 416 tests, grouped below by the feature they aim at,
+although every test also runs the scoreboard, strobe, K/V and bus checks
+above. A trailing ``*`` stands for a family of names.
 
 ==========================  ================================================================================================================
 Feature                     Tests
@@ -440,21 +406,17 @@ Requests that meet          ``meet_*``
 Deep narrow jobs            ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128``, ``soak_s2_198``
 ==========================  ================================================================================================================
 
-The subsections below give the tests whose expected behaviour is more than
-"every byte equals the model".
-
 Faults with the cache
 ~~~~~~~~~~~~~~~~~~~~~
 
 The seven ``kv_bad_trit_*`` tests place a bad trit where the K/V rules leave
 the most freedom: k of layer 0 at the reference shape, q of layer 2 and v of
 layer 3 at P = 9, gate of layer 1 under ``+w_bp_pct=97``, the last row and
-column of down in layer 4, and o and k of layer 1 in a job of two K/V blocks
-(L = 3, H = 2, C = 128, P = 100). The engine wrote every line it may write,
-except in ``kv_bad_trit_l2_q`` (358 of 486, with layer 2 cut short). The three
-``kv_bad_token_*`` tests place the bad token last of 9, at 90 of 100 in the
-second K/V block, and in the second window of a scoring job with ``KV_EN``, and
-must leave every K/V line untouched.
+column of down in layer 4, and o and k of layer 1 with two K/V blocks (L = 3,
+H = 2, C = 128, P = 100). The engine wrote every line it may write except in
+``kv_bad_trit_l2_q`` (358 of 486). The three ``kv_bad_token_*`` tests place
+the bad token last of 9, at 90 of 100 and in the second window of a scoring
+job with ``KV_EN``, and must leave every K/V line untouched.
 
 Interrupts and counters
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -462,13 +424,14 @@ Interrupts and counters
 The three race tests post 12 jobs with one doorbell each and clear on both
 sides of every completion. ``irq_race_done`` clears ``DONE`` of greedy jobs
 (L = 1, H = 1, F = 16, V = 64, C = 2) 2 to 13 cycles after the status AW, and
-``irq_race_error`` clears ``ERROR`` of BAD_DESCRIPTOR jobs, with the log still
+``irq_race_error`` clears ``ERROR`` of BAD_DESCRIPTOR jobs, with the log
 holding slot 0 at the end. ``err_log_race`` answers the status writes of slots
-6 to 11 with SLVERR and clears the log 4 to 9 cycles after the status AW of
-slots 0 to 5 and 6 to 11 cycles after it for the others. Both ``cnt_status``
-tests fail the status write of job 0 and check both ``IRQ_STATUS`` bits, the
-log (code OK with ``RING_ERR``, detail 0, slot 0) and the two idle cycles
-before job 1. The ``cnt_`` tests compare the counters below (seed 1).
+6 to 11 with SLVERR and clears the log 4 to 9 cycles after the status AW (6 to
+11 for slots 6 to 11). Both ``cnt_status`` tests fail the status write of job
+0 and check both ``IRQ_STATUS`` bits, the log (OK with ``RING_ERR``, detail 0,
+slot 0) and the two idle cycles before job 1. ``axi_reads_16`` must reach 16
+open read bursts and never 17. The ``cnt_`` tests compare these counters (seed
+1).
 
 ===========================  ============================================================================  ==========  ========
 Test                         Jobs                                                                          CNT_CYCLES  CNT_BUSY
@@ -483,97 +446,74 @@ Test                         Jobs                                               
                              answered DECERR
 ===========================  ============================================================================  ==========  ========
 
-``axi_reads_16`` must reach 16 open read bursts and never 17. ``score_p65535``
-scores P = 65,535 at L = 1, H = 1, F = 16, V = 64, C = 4 with token 9 set to 64
-and must end with BAD_TOKEN, detail 9, in the fourth window, with ``SCORED`` of
-8 and the logits of the first three windows. ``+cycle_check`` also runs in
-``ring_status_slverr``, ``audit_status_fail_detail``, ``audit_cnt_cycles``,
-``audit_apb_regs`` and the ``*_cycles`` tests.
+``score_p65535`` scores P = 65,535 at L = 1, H = 1, F = 16, V = 64, C = 4 with
+token 9 set to 64 and must end with BAD_TOKEN, detail 9, in the fourth window,
+with ``SCORED`` of 8 and the logits of the first three windows.
+``+cycle_check`` also runs in ``ring_status_slverr``,
+``audit_status_fail_detail``, ``audit_cnt_cycles``, ``audit_apb_regs`` and the
+``*_cycles`` tests.
 
 Aborts
 ~~~~~~
 
-An abort test posts two jobs, writes ``ABORT`` while job 0 runs, enables the
-ring again and checks job 1 in full. The ``abort_on`` tests place the ``ABORT``
-on a weight read, a quiet bus in attention, a spill write, a fill read or a
-logits write with 150 cycles of read latency, and their ``_bp`` and ``_gaps``
-forms lengthen the drain with backpressure, R gaps and slow write responses.
-``abort_on_attention`` writes it 3,000 quiet cycles after the first q read,
-and an AR trace shows about 8,500 cycles from there to the first o read, of
+An abort test posts two jobs, aborts job 0, enables the ring again and checks
+job 1 in full. The ``abort_on`` tests place the ``ABORT`` on a weight read, a
+quiet bus in attention, a spill write, a fill read or a logits write at 150
+cycles of read latency, and their ``_bp`` and ``_gaps`` forms lengthen the
+drain. ``abort_on_attention`` aborts 3,000 quiet cycles after the first q
+read, and an AR trace puts the first o read about 8,500 cycles after it, of
 which the q reads and matmul take well under 1,000, so the abort falls in
-attention, although the ports cannot show it. The sweeps write ``ABORT`` one
-cycle at a time across the token write of step 1 (``abort_token``), the three
-descriptor beats (``abort_fetch``), a request or beat that ``sn_dma`` takes in
-the flush cycle (``abort_flush``, on the first spill write, fill read, logits
-write and table read, the decode spill and two norm weight loads) and
-attention beside an open spill (``abort_att_spill``). ``abort_status_slverr``
-and ``abort_on_logits_status_decerr`` also fail the status write, so the job
-ends four cycles after the response with ABORTED and ``RING_ERR`` in the log.
-``audit_reset_abort_drain`` resets the engine before its abort completes.
+attention. The sweeps step the ``ABORT`` one cycle at a time across the token
+write of step 1 (``abort_token``), the three descriptor beats
+(``abort_fetch``), a request or beat taken by ``sn_dma`` in the flush cycle
+(``abort_flush``, on the first spill write, fill read, logits write and table
+read, the decode spill and two norm weight loads) and attention beside an open
+spill (``abort_att_spill``). ``abort_status_slverr`` and
+``abort_on_logits_status_decerr`` also fail the status write, so the job ends
+four cycles after the response with ABORTED and ``RING_ERR``.
+``audit_reset_abort_drain`` resets the engine mid-drain.
 
-``run_top.py -k abort`` selects 189 tests. With seed 1 the largest time to idle
-is 536 cycles (``abort_on_kv_spill_gaps``, 16 reads and 4 writes open at the
-write), the smallest 18 (``abort_on_attention``), and the sweeps took at most
-316. 107 of the abort tests check ``BUSY`` and ``CNT_CYCLES`` exactly, with
-``+counter_check`` where the model gives the ``CNT_BUSY`` range and
-``+cycle_check`` in the hand-written cases (the others are under Limits of the
-checks, Counter checks). In ``abort_layer`` the aborted job added 684 cycles to
-``CNT_BUSY``, and in ``abort_early`` none.
+``run_top.py -k abort`` selects 189 tests. With seed 1 the longest time to
+idle is 536 cycles (``abort_on_kv_spill_gaps``, 16 reads and 4 writes open),
+the shortest 18 (``abort_on_attention``), and the sweeps at most 316. 107 of
+them check ``BUSY`` and ``CNT_CYCLES`` exactly, through ``+counter_check`` or
+``+cycle_check``. The aborted job added 684 cycles to ``CNT_BUSY`` in
+``abort_layer`` and none in ``abort_early``.
 
-``abort_after_job_end`` writes ``ABORT`` 4 cycles after the B response of the
-last token write of job 0 and 10 cycles before the status write, where the
-order is free (the interface specification, Where requests meet, ABORT). With
-OK every token, logit and K/V record must equal the fault-free run and
-``CNT_BUSY`` must count the whole job, and with ABORTED the abort checks and
-the ``CNT_BUSY`` range apply. The log gives the outcome
-(``METRIC outcome_code``).
+``abort_after_job_end`` writes ``ABORT`` 4 cycles after the B response of job
+0's last token write and 10 cycles before its status write, where the
+interface specification leaves the outcome free. With OK every token, logit
+and K/V record must equal the fault-free run and ``CNT_BUSY`` must count the
+whole job, and with ABORTED the abort checks apply (``METRIC outcome_code``).
 
 Spills under write backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The FFN phase writes its F store over the K/V bank, so it must wait while a
-spill still has records to read out. A spill stays open only while its four
-collected write bursts (64 beats) and 4 W beats in ``sn_dma`` are full and AW
-or W is held low. The seven ``kv_spill_ffn`` tests therefore hold writes off
-with ``+w_bp_pct=97`` or ``+aw_hold`` and leave reads free, at the reference
-shape in both builds and in one-layer jobs at H of 4, 8 and 16, so the job
-reaches the FFN phase early and waits. An early F store write would show as
-wrong K/V lines and, after a cached step, wrong logits. A decode spill of one
-record (``2 D + 8 H`` bytes, 18 beats at the reference shape) meets an empty
-write queue and is never held open there, so ``kv_spill_ffn_decode_h16`` runs
-at H = 16 (72 beats) and holds each AW for 10,000 cycles, longer than the reads
-of the Q and O weights. The log gives ``kv_write_stretch_max``, the longest run
-with K/V record data on AW or W still to be taken, and ``kv_read_gap_max``, the
-longest such run without a read that ends in a read outside the K/V buffers
-(4,082 to 24,932 cycles in these tests), although the ports cannot tell the FFN
-phase waiting from other pauses. The two ``kv_aw_stall`` tests hold AR as well
-(``+bp_pct=95``), and in ``kv_aw_stall_p15`` the window slides in the last
-step. The ``kv_next_block_spill`` tests store the next 64-row block while the
-spill of the block before is held open, at C of 128, 160 and 256, and the
-``kv_att_spill`` tests run attention beside an open spill.
+The FFN phase writes its F store over the K/V bank, so it must wait for any
+spill still reading out records. A spill stays open only while the four write
+bursts (64 beats) and 4 W beats that ``sn_dma`` collects are full and AW or W
+is held. The seven ``kv_spill_ffn`` tests therefore hold writes with
+``+w_bp_pct=97`` or ``+aw_hold`` and leave reads free, at the reference shape
+in both builds and in one-layer jobs at H of 4, 8 and 16. An early F store
+write shows as wrong K/V lines and, after a cached step, wrong logits. A
+decode spill (``2 D + 8 H`` bytes, 18 beats at the reference shape) is never
+held open there, so ``kv_spill_ffn_decode_h16`` runs at H = 16 (72 beats) and
+holds each AW for 10,000 cycles, longer than the Q and O weight reads. The log
+gives ``kv_write_stretch_max``, the longest run with K/V record data on AW or
+W still to be taken, and ``kv_read_gap_max``, the longest such run without a
+read that ends in a read outside the K/V buffers (4,082 to 24,932 cycles
+here). The two ``kv_aw_stall`` tests also hold AR (``+bp_pct=95``), the window
+of ``kv_aw_stall_p15`` slides in its last step, ``kv_next_block_spill`` stores
+the next 64-row block beside a held spill at C of 128, 160 and 256, and
+``kv_att_spill`` runs attention beside one.
 
 Requests that meet
 ------------------
 
-The interface specification gives the outcome of every place where two requests
-meet on a register, a slot or a buffer (Where requests meet). The table names
-the test of each rule, and the ``meet_`` tests cover the rules that no other
-test reached.
-
-``meet_abort_at_end`` runs ten rounds, each on its own pair of slots after a
-``RESET``. A round posts two jobs, waits for the status write of the first on
-AW (``WAIT_AW``) and writes ``ABORT`` 0 to 9 cycles later. In every round the
-first job must keep code OK in its status block and in ``IRQ_STATUS``,
-``ENABLE`` must read 0, the head must be 1 or 2, and ``BUSY`` must read 0 2,000
-cycles after the write. The second job would still be busy then had it run to
-its end, and its status block, tokens and logits are masked in
-``expect_patch.hex``. With seed 1 the status write response comes 4 cycles
-after the AW handshake, so rounds 0 to 4 fall on or before the job's last
-``BUSY`` cycle, round 5 in the first idle cycle after it, where the second job
-is not taken, and round 6 in the cycle that takes the second job, which ends
-with ABORTED. In rounds 7 to 9 the second job is running. A copy of the case
-that reads ``STATUS`` 10 cycles after each ``ABORT`` fails in round 6, so the
-check does see a job taken in that cycle.
+The table names the test of every rule of the interface specification (Where
+requests meet) that a test reaches. The ``meet_`` tests cover the rules that
+no other test reaches. Rules that no test reaches are listed under Limits of
+the checks.
 
 =======================================  ==============================================================  ==============================================================
 Section of the interface specification   Requests that meet                                              Test
@@ -617,21 +557,28 @@ Reset                                    APB access inside or across reset, and 
 Reset                                    ``rst_n`` with a status write in flight                         ``audit_reset_status_write``
 =======================================  ==============================================================  ==============================================================
 
-The rules that no test reaches are left out of the table and listed under
-Limits of the checks (Requests without a test).
+``meet_abort_at_end`` runs ten rounds, each on its own pair of slots after a
+``RESET``. A round posts two jobs and writes ``ABORT`` 0 to 9 cycles after the
+status AW of the first. The first job must keep code OK in its status block
+and ``IRQ_STATUS``, ``ENABLE`` must read 0, the head 1 or 2, and ``BUSY`` 0
+after 2,000 cycles, and the results of the second job are masked in
+``expect_patch.hex``. With seed 1 the status response comes 4 cycles after AW,
+so rounds 0 to 4 fall on or before the last ``BUSY`` cycle, round 5 in the
+idle cycle after it, round 6 as the second job is taken (it ends ABORTED), and
+rounds 7 to 9 while it runs. A copy that reads ``STATUS`` 10 cycles after each
+``ABORT`` fails in round 6.
 
 Unit testbenches
 ----------------
 
-The hardest units have testbenches of their own in ``dv/unit``, with expected
-values from a Python generator or from testbench functions written from the
-contract. Each draws its random traffic from ``+seed``, with a fixed default.
-``make unit`` runs the default and then the extra seeds in the unit's
-``seeds.txt``, picked from a sweep of 100 to 200 seeds per unit for the paths
-furthest from the default, and ``make coverage`` runs the default seed only.
-Note that Verilator gives every process that forks or calls ``process::self``
-its own generator, which ``$urandom(seed)`` does not reseed, so the shared
-``seed_random`` function seeds both.
+The hardest units have testbenches in ``dv/unit``, with expected values from a
+Python generator or from testbench functions written from the contract. Random
+traffic comes from ``+seed``. ``make unit`` runs the default seed and the
+extra seeds in ``seeds.txt`` (picked from a sweep of 100 to 200 seeds per unit
+for the paths furthest from the default), and ``make coverage`` runs the
+default only. Verilator gives every process that forks or calls
+``process::self`` its own generator, which ``$urandom(seed)`` does not reseed,
+so ``seed_random`` seeds both.
 
 ==========  ==============  ============================================================================================================
 Test        Units           Main cases
@@ -660,26 +607,24 @@ Test        Units           Main cases
                             a first to a last beat over four beats
 ==========  ==============  ============================================================================================================
 
-The ``mm`` test sets its cycle watchdog to 5 million cycles in
-``dv/unit/mm/plusargs.txt``, because its seeds end near 154,000 cycles and a
-hang must stop well inside the 900 s a mutant run is given.
+The ``mm`` watchdog is 5 million cycles (``dv/unit/mm/plusargs.txt``), since
+its seeds end near 154,000 cycles and a hang must stop well inside the 900 s
+of a mutant run.
 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench and every unit testbench with
-Verilator's line and user coverage, runs the whole top-level list and every
-unit test, merges the results and reports each RTL file under ``rtl/`` (the
-checkers, macro models, interfaces and package are left out). The testbench
-and memory model files get no line counters (``dv/coverage/coverage.vlt``). A
-line is covered when a coverage point spanning it was hit. Every arm point
-counts as a branch: both arms of each if (including an implicit else), each
-case item including the default, and both arms of each conditional operator.
-The check fails below 90% of lines or branches, on an exclusion without a
-reason in ``dv/coverage/exclusions.txt`` (there are none), and on any cover
-point of ``dv/coverage/cover_points.txt`` that was never hit. The cover points
-are ``cover property`` statements in the bound checkers for the corner cases of
-the requirements:
+``make coverage`` builds every testbench with Verilator's line and user
+coverage, runs the whole top-level list and every unit test, merges the
+results and reports each RTL file under ``rtl/`` (checkers, macro models,
+interfaces and the package are left out, and ``dv/coverage/coverage.vlt``
+gives testbench files no line counters). A line is covered when a coverage
+point spanning it was hit. Every arm counts as a branch: both arms of each if
+(an implicit else included), each case item and default, and both arms of each
+conditional operator. The check fails below 90% of lines or branches, on an
+exclusion without a reason in ``dv/coverage/exclusions.txt``, and on any cover
+point of ``dv/coverage/cover_points.txt`` never hit. The cover points are
+``cover property`` statements in the bound checkers:
 
 - an argmax tie, j of 1024 and beyond, a clamped dequantization
 - residuals saturating both ways, an all-zero A8 row
@@ -688,33 +633,33 @@ the requirements:
 - spill, fill, a flush in mid-operation, DECERR and SLVERR
 
 ``make coverage-report``, which CI runs, applies the same merge and checks to
-the data that ``make test COVERAGE=1`` left. On this tree's RTL it reported
-97.9% of 3,792 lines and 96.5% of 1,851 branches, with no exclusions and 24 of
-24 cover points hit. A few case items in functions count as missed although
-they run (Limits of the checks, Coverage of case items in functions).
+the data of ``make test COVERAGE=1``. On this tree's RTL it reported 97.9% of
+3,792 lines and 96.5% of 1,851 branches, with no exclusions and 24 of 24 cover
+points hit. Verilator 5.052 records no hits on case items in functions
+evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
+``sn_spm`` and ``sn_ffn`` count as missed although they run.
 
 Formal
 ------
 
-``make formal`` runs every task of every ``dv/formal/*.sby`` file and every
-planted bug of ``dv/formal/planted.tsv`` through ``dv/formal/run.py all``, in
-one pool of ``FORMAL_JOBS`` jobs with a limit of 900 s per job. A task passes
-only on PASS, and a planted bug, applied to a copy of ``rtl`` and ``dv``,
-passes only if its task ends FAIL with a counterexample. The divider comparison
-(``formal-sim``) and the start check of the job loop proofs (``formal-start``)
-run in simulation beside the pool, and ``make formal-prove`` and
-``make formal-planted`` run either half. Every property proved here is also a
-concurrent assertion in a bound checker, so every test that contains the unit
-checks it too. In the CI run of this tree's RTL all 43 tasks passed, all 24
-planted bugs were caught, and ``formal-sim`` and ``formal-start`` passed.
+``make formal`` runs every task of ``dv/formal/*.sby`` and every planted bug
+of ``dv/formal/planted.tsv`` through ``dv/formal/run.py all``, in one pool of
+``FORMAL_JOBS`` jobs with 900 s per job. A task passes only on PASS, and a
+planted bug, applied to a copy of ``rtl`` and ``dv``, only if its task ends
+FAIL with a counterexample. The divider comparison (``formal-sim``) and the
+start check of the job loop proofs (``formal-start``) run in simulation beside
+the pool, and ``make formal-prove`` and ``make formal-planted`` run either
+half. Every proved property is also an assertion in a bound checker, so every
+test that contains the unit checks it too. In the CI run of this tree's RTL
+all 43 tasks passed, all 24 planted bugs were caught, and ``formal-sim`` and
+``formal-start`` passed.
 
 Properties and depths
 ~~~~~~~~~~~~~~~~~~~~~
 
 Depths are in clock cycles from reset, and induction is k-induction by
-``smtbmc``. Each step of the divider tasks after the first quotient leaves the
-pipeline is a full equivalence check, so they and the job loop covers from
-reset are the longest jobs of ``make formal``.
+``smtbmc``. The divider tasks (a full equivalence check per step) and the job
+loop covers from reset are the longest jobs.
 
 ===================  ========================================================================================================  ==================================
 Task group           Property                                                                                                  Depth and engine
@@ -754,25 +699,26 @@ Task group           Property                                                   
                      ``sn_spm`` raises a request or a write beat                                                               10 and cover 12 (yices)
 ===================  ========================================================================================================  ==================================
 
-The divider core of ``sn_rnd`` is used as built with its parameters narrowed
-and one lane, because the lanes share only the per-vector divisor state. The
+The divider core of ``sn_rnd`` is used as built with narrowed parameters and
+one lane, because the lanes share only the per-vector divisor state. The
 20-bit output never clamps and the 8-bit one exercises the clamp.
 ``formal-sim`` runs the same comparison in Verilator over every 12-bit
-numerator and every divisor from 1 to 4095 on all eight lanes. The FIFO harness
-tracks two words that the solver picks by their push index after reset or
-flush, and depth 3 makes the pointers wrap below a power of two.
+numerator and every divisor from 1 to 4095 on all eight lanes. The FIFO
+harness tracks two words picked by their push index after reset or flush, and
+depth 3 makes the pointers wrap below a power of two.
 
 Spill rules
 ~~~~~~~~~~~
 
-``spill`` covers finding 1 of the design review. From the take of a spill until
-its last bank read has been answered, the spill owns the K/V arrays, and the
+``spill`` covers finding 1 of the design review: from the take of a spill
+until its last bank read is answered, the spill owns the K/V arrays. The
 covers ``c_f_store_after_take`` and ``c_kv_store_after_take`` reach a write
-taken before the spill that still waits in the hold stage. ``sn_spm`` runs with
-the cut parameters (C_CAP = 32, H_CAP = 4, F_CAP = 336) and with
+taken before the spill that still waits in the hold stage. ``sn_spm`` runs
+with the cut parameters (C_CAP = 32, H_CAP = 4, F_CAP = 336) and with
 ``sn_spm_vec``, ``sn_spm_code`` and ``sn_spm_kv`` cut out, so their data and
-``room`` are free. The clients are free inputs that keep the rules of
-``sn_cmd``, which ``sn_spm_chk`` checks in every test that contains ``sn_spm``:
+``room`` are free. The clients are free inputs that keep these rules of
+``sn_cmd``, which ``sn_spm_chk`` checks in every test that contains
+``sn_spm``:
 
 - one operation at a time from take to done
 - a spill or fill of 1 to C_CAP rows that fit the bank
@@ -781,31 +727,30 @@ the cut parameters (C_CAP = 32, H_CAP = 4, F_CAP = 336) and with
   spill is open
 
 The rows rule is narrower than the review's wording, because the K/V stores of
-the next 64-row block may start while the previous block's spill is pending,
-and those rows never overlap.
+the next 64-row block may start while the spill of the block before is
+pending, and those rows never overlap.
 
 ``cmd_spill`` and ``cmd_spill_bmc`` show that ``sn_cmd_layer`` keeps these
-client rules. The F store and F code writers are the gate and up matmuls and an
-``OP_A8`` with ``codes`` set to ``CREG_FCODES``, and a K or V matmul stores
-rows ``row`` to ``row + count - 1``. Both rules are checked on ``valid``, so an
-operation counts from its first offered cycle. ``sn_cmd_layer`` runs as built,
-with runs of up to 256 rows and FFN_ROWS = 64, and the job and every unit are
-free inputs held to these rules:
+client rules. The F store and F code writers are the gate and up matmuls and
+an ``OP_A8`` with ``codes`` set to ``CREG_FCODES``, and a K or V matmul stores
+rows ``row`` to ``row + count - 1``. Both rules are checked on ``valid``.
+``sn_cmd_layer`` runs as built (runs of up to 256 rows, FFN_ROWS = 64), and
+the job and every unit are free inputs held to these rules:
 
 - a run has 1 to 256 rows with its head rows inside them, and the layer count
   (1 to 12) holds still
-- a unit or sink raises done only for an operation it took in an earlier cycle,
-  after any number of cycles
+- a unit or sink raises done only for an operation it took in an earlier
+  cycle, after any number of cycles
 - a fault (``halt``) flushes every unit and closes the spill, so nothing taken
   before it completes after it
 - every ``ready``, the window tokens, the head result and ``wr_idle`` are free
 
 The helper invariants in ``dv/formal/cmd_spill_track.sv`` copy the state
 encoding of ``sn_cmd_layer`` and must follow it. The bounded tasks of both
-groups leave the induction invariants out (``NO_INVARIANTS``), so a planted bug
-shows on the properties themselves. ``cmd_spill_bmc`` reaches a one-row run
-through its spill, its done and the nearest F store operation three cycles
-later (``c_f_store_after_spill``, ``c_f_store_nearest``, step 34). In every
+groups leave the invariants out (``NO_INVARIANTS``), so a planted bug shows on
+the properties themselves. ``cmd_spill_bmc`` covers a one-row run through its
+spill, its done and the nearest F store operation three cycles later
+(``c_f_store_after_spill``, ``c_f_store_nearest``, step 34). In every
 top-level test ``sn_cmd_layer_chk`` checks the three properties with
 ``sn_cmd_spill_track_chk``, and ``kv_aw_stall_p15`` hits its cover
 ``c_f_store_after_long_spill`` (an F store operation after a spill of at least
@@ -815,23 +760,22 @@ DMA read and write paths
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dma_rd`` and ``dma_wr`` take ``sn_dma_rd`` and ``sn_dma_wr`` as built with
-two clients, and the clients and the slave are free inputs that keep the
-handshake rules of the interface specification and of the microarchitecture
-document (Bus clients). A request holds until taken or flushed and never asks
-for zero words or beats, a token write is one beat, and the slave returns R
-only for a taken AR and B only after the last W beat. Addresses stay in the low
-64 KiB, reads take at most 128 words and writes at most 40 beats, which still
-gives requests of three bursts and 4 KiB splits. The queues keep their built
-depths (16 bursts in flight, 4 collected write bursts, 4 W beats), and data and
-strobes are free. The harness tags each request by its top address bits (the
-client, and a token write), which change no decision because neither path
-looks above the 4 KiB page offset. The helper assertions name internal signals
-and must follow the RTL, and ``sn_dma_rd_chk`` and ``sn_dma_wr_chk`` carry the
-properties without the tags. The covers reach 16 read bursts in flight, a read
-split over several bursts, a token write whose B comes after a flush and an AW
-presented while the next burst's beats are buffered. The bounded read task of
-depth 22 holds 17 bursts for the planted bug that the proof of depth 10 cannot
-reach.
+two clients. Clients and slave are free inputs that keep the handshake rules
+of the interface specification and the microarchitecture document (Bus
+clients): a request holds until taken or flushed and never asks for zero words
+or beats, a token write is one beat, and the slave returns R only for a taken
+AR and B only after the last W beat. Addresses stay in the low 64 KiB, reads
+take at most 128 words and writes at most 40 beats (still three bursts and 4
+KiB splits). The queues keep their built depths (16 bursts in flight, 4
+collected write bursts, 4 W beats), and data and strobes are free. The harness
+tags each request in its top address bits (client, token write), which change
+no decision because neither path looks above the 4 KiB page offset. The helper
+assertions name internal signals and must follow the RTL, and
+``sn_dma_rd_chk`` and ``sn_dma_wr_chk`` carry the properties without the tags.
+The covers reach 16 read bursts in flight, a read split over several bursts, a
+token write whose B comes after a flush and an AW presented while the next
+burst's beats are buffered. The read task of depth 22 reaches 17 bursts for
+the planted bug that depth 10 cannot.
 
 Abort proofs
 ~~~~~~~~~~~~
@@ -839,72 +783,67 @@ Abort proofs
 ``dv/formal/abort.sby`` checks that an abort empties the bus and ends the job
 with its status block. ``abort_formal.sv`` runs ``sn_cmd`` and ``sn_dma`` as
 built at C 4, H 1, F 16 and P_ROPE 4 and drives the ring registers and the
-abort pulse of ``sn_ring_if`` directly. It assumes the following:
+``sn_ring_if`` abort pulse directly. It assumes the following:
 
 - each of the six units is a free model that raises ``done`` or ``fault`` only
   while it holds an operation and is emptied by ``job.flush``, and the two
   epilogue sinks answer ``last_done`` in the same way
-- the bus clients of wld, head and spm request freely while their unit holds an
-  operation and are quiet from the cycle after the flush, with reads of at most
-  8 words and writes of at most 2 beats
-- every read returns the words of a small descriptor (L 1, H 1, F 16, V 64,
-  C 2) with MODE, KV_EN, P and N partly free, so a token read can give a bad
-  token, and response codes are free
+- the bus clients of wld, head and spm request freely while their unit holds
+  an operation and are quiet from the cycle after the flush, with reads of at
+  most 8 words and writes of at most 2 beats
+- reads return a small descriptor (L 1, H 1, F 16, V 64, C 2) with MODE,
+  KV_EN, P and N partly free, so a token can be bad, and response codes are
+  free
 - the slave (``abort_slave.sv``) answers in order, always ready and in the
   cycle after a beat is owed, except in ``fetch``, where ``READY_WAIT`` and
   ``RESP_WAIT`` allow 1 and 2 cycles
 
 ``abort_dma_formal.sv`` takes ``sn_dma`` alone with all seven clients free up
-to one flush and quiet after it. The abort age is 1 in the cycle after the
-``ring.abort`` pulse, the flush age 1 in the cycle after the flush, and the
-last descriptor beat reaches ``sn_cmd`` in step 11 at the earliest. After a
-fault in the descriptor fetch the ring waits in ``R_DRAIN`` until both bus
-directions are idle, so a burst already on AR is back before the status block
-is written, and ``sn_cmd_ring_chk`` checks in simulation that the fetch is over
-once the flush has gone out (``a_fetch_before_flush``). ``R_DRAIN`` waits
-``SETTLE`` = 4 cycles from the flush cycle before it looks at ``rd_idle`` and
-``wr_idle``, so the status block is offered in the fourth cycle after the flush
-at the earliest. ``sn_dma`` handles the flush cycle and the drain as the
-microarchitecture document describes (Bus clients).
+to one flush and quiet after it. Ages count from 1 in the cycle after the
+``ring.abort`` pulse or the flush, and the last descriptor beat reaches
+``sn_cmd`` in step 11 at the earliest. After a fault in the descriptor fetch
+the ring waits in ``R_DRAIN`` until both bus directions are idle, so a burst
+already on AR is back before the status block is written
+(``a_fetch_before_flush`` in ``sn_cmd_ring_chk``). ``R_DRAIN`` waits
+``SETTLE`` = 4 cycles from the flush before it looks at ``rd_idle`` and
+``wr_idle``, so the status block comes in the fourth cycle after the flush at
+the earliest.
 
-``abort_quiet`` shows that the real clients keep the quiet window. It runs
-``sn_wld``, ``sn_head`` and ``sn_spm`` as built at the product capacities, with
-every input free, the flush included, and the RAMs as cut points, and checks
-``a_wld_quiet``, ``a_head_quiet`` and ``a_spm_quiet``. ``sn_cmd_layer`` offers
-no operation from a fault until the next job is taken, so the window covers the
-whole drain. The helper assertions name the registers of each client that the
-flush clears and must follow the RTL. The cover reaches a request of each of
-the five clients by step 6.
+``abort_quiet`` runs ``sn_wld``, ``sn_head`` and ``sn_spm`` as built at the
+product capacities, with every input free and the RAMs as cut points, and
+proves that their clients keep the quiet window (``a_wld_quiet``,
+``a_head_quiet``, ``a_spm_quiet``). ``sn_cmd_layer`` offers no operation from
+a fault until the next job, so the window covers the whole drain. The helper
+assertions name the registers that the flush clears and must follow the RTL.
+The cover reaches a request of each of the five clients by step 6.
 
-``abort_loop`` sets ``LOOP_PHASE``, and each task takes the abort only while
-its phase is open (a matmul held by tmx, an attend by att, a spill or fill by
-spm, a logits row by head) in a greedy job at L 1, H 1, F 16, V 64, C 2, P 1
-and N 1 (2 for the fill), with KV_EN only for the spill and the fill and token
-0 in every read after the descriptor. Until the phase first opens the job runs
-in its fastest form, with OKAY responses, no faults, a slave that answers at
-once, and every unit and sink done in the cycle after its take with its bus
-client quiet. From then on the inputs are free as in ``abort``, except that a
-unit is done at most 4 cycles after its take or its previous done
-(``DONE_WAIT``), the spm client only reads during a fill and writes during a
-spill, and bit 12 of every unit write address is high, so that no unit write is
-taken for the status block.
+In ``abort_loop`` (``LOOP_PHASE``) each task takes the abort only while its
+phase is open (a matmul held by tmx, an attend by att, a spill or fill by spm,
+a logits row by head), in a greedy job at L 1, H 1, F 16, V 64, C 2, P 1 and N
+1 (2 for the fill), with KV_EN only for the spill and fill and token 0 in
+every read after the descriptor. Until the phase opens the job runs in its
+fastest form (OKAY responses, no faults, an immediate slave, every unit and
+sink done in the cycle after its take with its client quiet). From then on the
+inputs are free as in ``abort``, except that a unit is done at most 4 cycles
+after its take or previous done (``DONE_WAIT``), the spm client only reads in
+a fill and writes in a spill, and bit 12 of every unit write address is high,
+so that no unit write is taken for the status block.
 
-Each proof starts three steps before its phase opens and runs for 30 steps.
-Yosys simulates the first ``START`` cycles from the inputs fixed in
-``dv/formal/abort_start.sv`` with every other input at x (after ``dffunmap``,
-so that an x enable or reset is not taken as a hold), and ``sim -w`` makes the
-result the initial state once the phase is checked not open and no abort open.
-Note that the Yosys log reports the assumptions on open inputs as failed during
-that simulation, because x does not meet them. Bit 0 of the head's result is
-held at 1 there, since an EOS token would turn the job state x, and the five
+Each proof starts three steps before its phase opens and runs 30 steps. Yosys
+simulates the first ``START`` cycles after ``dffunmap`` (so that an x enable
+or reset is not taken as a hold), with the inputs of
+``dv/formal/abort_start.sv`` fixed and every other input at x, and ``sim -w``
+makes the result the initial state once the phase is checked not open and no
+abort open. The Yosys log reports the assumptions on open inputs as failed
+during that simulation, because x does not meet them. Bit 0 of the head result
+is held at 1, since an EOS token would turn the job state x, and the five
 registers that hold the token are then freed. ``make formal-start``
 (``dv/formal/abort_start_tokens.py``) simulates the fill start 13 times, each
 with one token bit held to a value that EOS does not have, and fails when two
 start states differ outside the freed registers. The ``*_start_cover`` tasks
-reach the abort and the completion from each start in the same steps as the
-``*_cover`` tasks from reset, and sby fails a cover task that leaves a cover
-unreached. Steps of the start tasks are counted from reset below and in the
-planted bug table, so sby's step 27 of the fill proof is step 147.
+reach the abort and the completion in the same steps as the ``*_cover`` tasks
+from reset, and sby fails a cover task with a cover unreached. Steps count
+from reset, so sby's step 27 of the fill proof is step 147.
 
 ==========  ===================  ===========  =======================  =======================
 Task        Phase opens in step  Proof steps  Aborts checked in steps  Covers reached in steps
@@ -952,35 +891,33 @@ Row                Task                     Bug                                 
 ``abort_quiet-1``  ``abort_quiet`` ``bmc``  Head fetch requests survive the flush          ``a_head_quiet``, step 5
 =================  =======================  =============================================  =====================================
 
-In simulation, ``cmd_spill-1`` with the older norm assertion
-``a_ffn_after_spill`` removed stops every ``kv_spill_ffn`` test on
-``a_f_store_outside_spill``, while the ``kv_aw_stall`` tests and
-``ref_c16_slide_kv`` pass, because they hold reads back as much as writes.
-``cmd_spill-2`` stops ``kv_aw_stall_p15`` on ``a_kv_store_outside_spill``. A
-next K/V block that starts one row early overlaps only in runs of more than 64
-rows, beyond the bounded depth, and breaks the helper invariant
-``a_spill_behind``, which gives UNKNOWN rather than a trace, so it is not a
-planted bug.
+In simulation, ``cmd_spill-1`` with ``a_ffn_after_spill`` removed stops every
+``kv_spill_ffn`` test on ``a_f_store_outside_spill``, while the
+``kv_aw_stall`` tests and ``ref_c16_slide_kv`` pass, because they hold reads
+back as much as writes. ``cmd_spill-2`` stops ``kv_aw_stall_p15`` on
+``a_kv_store_outside_spill``. A next K/V block that starts one row early is
+not a planted bug, because it overlaps only in runs of more than 64 rows,
+beyond the bounded depth, and the broken helper invariant ``a_spill_behind``
+gives UNKNOWN rather than a trace.
 
 Mutants
 -------
 
-``dv/mutants/draw.py`` draws one-line faults with ``shuf`` across the units,
-half in control logic, from a fixed list of operators. A line counts as control
-when it lies in the sequencer, bus or register units or names a handshake,
-state, counter or flag, and as data otherwise. The table
-``dv/mutants/mutants.tsv`` is committed before any run, a row leaves it only if
-it does not build or its line is gone, and later draws only add rows.
+``dv/mutants/draw.py`` draws one-line faults with ``shuf`` from a fixed list
+of operators, half in control logic (the sequencer, bus and register units, or
+a line that names a handshake, state, counter or flag). The table
+``dv/mutants/mutants.tsv`` is committed before any run. A row leaves it only
+if it does not build or its line is gone, and new draws only add rows.
 
 ``make mutants`` applies each row whose test is listed in
-``dv/mutants/enabled.txt`` to a copy of the tree and runs that test, a unit
-test through ``make unit`` or a top-level test through ``run_top.py``. A mutant
-is killed when the test fails, including by its cycle watchdog. The build of a
-row has an hour and the simulation 900 s from the start of its first seed. A
-build error, a build or simulation past its limit and a failed case generation
-are runner errors, never kills, and each fails ``make mutants``. A row listed
-in ``dv/mutants/equivalent.txt`` is instead proved equal to the design with eqy
-on every run, and a waiver covers a surviving row only. The table has 31 rows:
+``dv/mutants/enabled.txt`` to a copy of the tree and runs that test through
+``make unit`` or ``run_top.py``. A mutant is killed when the test fails,
+including by its cycle watchdog. The build of a row has an hour and the
+simulation 900 s from the start of its first seed. A build error, a build or
+simulation past its limit and a failed case generation are runner errors,
+never kills, and each fails ``make mutants``. A row in
+``dv/mutants/equivalent.txt`` is proved equal to the design with eqy on every
+run instead, and a waiver covers a surviving row only. The table has 31 rows:
 29 killed, 1 proved equivalent and 1 waived.
 
 ==========  ==============  ====================================================================================================
@@ -990,7 +927,7 @@ Row         Outcome         Note
                             beat over four beats
 7           Killed          The mutant never frees an accumulator, so the ``mm`` test hangs and its cycle watchdog of 5 million
                             cycles stops it
-13          Left the table  Its line in ``sn_dma_wr`` now appears twice. Row 31 was drawn in its place with
+13          Left the table  Its line appears twice in ``sn_dma_wr``. Row 31 was drawn in its place with
                             ``draw.py --count 1 --seed 2``
 28          Equivalent      ``(a > n) ? n : a`` and ``(a >= n) ? n : a`` agree when a equals n, proved by eqy
 31          Waived          The reset value of ``complete_ring_err`` in ``sn_cmd_ring`` is never read. ``sn_csr`` samples it
@@ -1008,12 +945,11 @@ Performance and acceptance
 
 ``make perf`` runs ``dv/tests/perf_tests.txt`` at the maximum shape with a
 150-cycle memory and no backpressure, and reads the counters through APB. The
-prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The cached
-decode figure is the difference of two jobs with the same seed and cached
-prefill, of one step and of two, so it holds the second step alone. It is taken
-after a prompt of 8 tokens and after one of 255, where the second step runs on
-a full window of 256 and still reuses the cache. All seven jobs ran on this
-tree's RTL.
+prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The decode
+figure is the difference between a job of one step and one of two with the
+same seed and cached prefill, so it holds the second step alone. It is taken
+after a prompt of 8 tokens or of 255 (a full window of 256 that still reuses
+the cache). All seven jobs ran on this tree's RTL.
 
 =======================================================  ============  ===================================================
 Figure                                                   Target        Measured
@@ -1029,21 +965,20 @@ The same at a window of 9                                At most 1.25  1.07, 941
 =======================================================  ============  ===================================================
 
 At the full window the decode step runs about 30,000 cycles further above its
-byte time than at a window of 9, close to twelve attentions over 256 positions,
-which do not overlap the weight stream (inferred from the counters, not
-measured on its own). The unit tests measure two more figures. The read stream
-with 150 cycles of latency and no backpressure gives 0.998 beats per cycle
-against a target of 16 bytes per cycle (``make unit UNIT=dma``), and the
-attention of one row at position 255 with H = 16 takes 2,236 cycles against
-about 2,200 (``make unit UNIT=att``).
+byte time than at a window of 9, close to twelve attentions over 256 positions
+that do not overlap the weight stream (inferred from the counters). Two more
+figures come from unit tests. The read stream at 150 cycles of latency without
+backpressure gives 0.998 beats per cycle against 16 bytes per cycle
+(``make unit UNIT=dma``), and one row of attention at position 255 with H = 16
+takes 2,236 cycles against about 2,200 (``make unit UNIT=att``).
 
 Acceptance
 ~~~~~~~~~~
 
 ``make accept`` runs ``dv/tests/accept_tests.txt`` on the full build, outside
-CI, with random images drawn by ``gen_case.py`` and every logit row, token and
-status block compared with the model. ``JOBS`` sets the workers. Every shape
-gets four jobs, with P and N (P and C for scoring) as below.
+CI, with random images and every logit row, token and status block compared
+with the model (``JOBS`` sets the workers). Every shape gets four jobs, with P
+and N (P and C for scoring) as below.
 
 =======================  ==  ==  ====  ====  ===  ======  ========  ========  ========================  =======
 Shape                    L   H   F     V     C    P_ROPE  Greedy    Cached    Scoring                   Sampled
@@ -1055,21 +990,19 @@ Maximum (``acc_max``)    12  16  1376  8192  256  256     256, 2    255, 3    25
                                                                               and 33, 16
 =======================  ==  ==  ====  ====  ===  ======  ========  ========  ========================  =======
 
-Greedy generation and cached decode start just below C and run past C - P
-steps, so the window slides, and with ``--kv`` the steps before the slide are
-cached decodes. Scoring prompts are longer than C, so the second window steps
-by C/2. Sampled generation runs a ring of four jobs, one per word source:
-xorshift32 words from 260500 plus the prompt index (state updated before each
-word, as the contract says), all zero, all ones, and a word whose target lands
-exactly on a cumulative sum of the top-40 weights. The maximum shape is cut
-down (Limits of the checks, Acceptance at the maximum shape). Its sampled jobs
-run as three tests so that they can run in parallel, and its extra scoring jobs
-keep the maximum image with a smaller C in the descriptor, so their windows end
-at 64 and 80 (C = 64) and at 16, 24 and 32 (C = 16).
+Greedy and cached jobs start just below C and run past C - P steps, so the
+window slides, and with ``--kv`` the steps before the slide are cached
+decodes. Scoring prompts are longer than C, so the second window steps by C/2.
+Sampled generation runs a ring of four jobs, one per word source: xorshift32
+from 260500 plus the prompt index (state updated before each word, as in the
+contract), all zero, all ones, and a word whose target lands exactly on a
+cumulative sum of the top-40 weights. The maximum shape is cut down (Limits of
+the checks). Its sampled jobs run as three parallel tests, and its extra
+scoring jobs give the maximum image a smaller C, with windows ending at 64 and
+80 (C = 64) and at 16, 24 and 32 (C = 16).
 
 ``make accept JOBS=2`` passed all 20 tests on this tree's RTL in 2 hours 42
-minutes, with other checks sharing the machine. The table gives the cycles of
-each test's last job and its minutes.
+minutes. The table gives the cycles of each test's last job and its minutes.
 
 ============================  ==========  =======  =======================  ==========  =======
 Test                          Cycles      Minutes  Test                     Cycles      Minutes
@@ -1089,51 +1022,42 @@ Test                          Cycles      Minutes  Test                     Cycl
 Soak
 ----
 
-``make soak`` runs random jobs that the fixed lists do not hold, outside CI.
-``dv/tests/soak.py`` draws ``SOAK_COUNT`` tests (20 by default) from
-``SOAK_SEED`` (1 by default), which is also the ``+seed`` of every simulation,
-and runs them with ``run_top.py`` (``JOBS`` sets the workers). Every test is
-compared with the model like a test of the top-level list and runs under
-``+counter_check``.
+``make soak`` runs random jobs outside CI. ``dv/tests/soak.py`` draws
+``SOAK_COUNT`` tests (default 20) from ``SOAK_SEED`` (default 1, also the
+``+seed`` of every simulation), and ``run_top.py`` runs them under
+``+counter_check`` against the model (``JOBS`` sets the workers). Every draw
+must pass the descriptor checks of its build (``soak.py`` stops otherwise),
+and a rough estimate rejects draws above 5M cycles. One test in five runs on
+the cut build. Shapes span H of 1 to 16, L of 1 to 12, F in multiples of 16 up
+to 1376, V in multiples of 4 up to 8192 (mostly odd multiples) and even C from
+2 to 256, with P_ROPE equal to C in half the draws and up to 2C otherwise.
+Wide heads come only with one or two layers and long contexts only with one or
+two heads. The jobs cover every mode and word source, cached decode and rings
+of two or three jobs, half of the prompts slide the window (some from far
+beyond C). Bus plusargs (backpressure on every ready or on writes alone, R
+gaps, read latency of 1 to 150 cycles with jitter, B delays, AW holds, random
+IDs), resets in mid-traffic (one test in twelve), moved buffers, junk bits and
+the ``stress`` profile are drawn per test.
 
-Every draw passes the descriptor checks of its build, and ``soak.py`` stops if
-one does not. One test in five runs on the cut build. H runs from 1 to 16 and L
-from 1 to 12. F is a multiple of 16 up to 1376 and V a multiple of 4 up to
-8192, mostly odd multiples, so F is often not a multiple of 32 and V not a
-multiple of 8. C is even from 2 to 256, and P_ROPE equals C in half the draws
-and lies between C and 2C in the others. Wide heads come with one or two layers
-and long contexts with one or two heads, and a rough cycle estimate rejects
-draws above 5M cycles. The jobs are greedy and sampled generation (with the
-four word sources), scoring, some with ``KV_EN`` set, cached decode, and rings
-of two or three jobs with mixed modes and contexts, rung once, once per job or
-around a full ring. Half of the prompts slide the window, some from far beyond
-C. The bus plusargs are drawn one by one (backpressure on every ready or on the
-writes alone, R gaps, read latency from 1 to 150 cycles with jitter, B delays,
-AW holds and random IDs), and one test in twelve resets the engine in
-mid-traffic. Some move the buffers, set junk in unused descriptor bits and
-image containers, or use the ``stress`` profile.
-
-Three batches of 550 tests in all ran with ``JOBS=2`` (seeds 1, 2 and 3, of
-100, 250 and 200 tests). They held 648 jobs, and the model ended every one with
-OK. They covered every H from 1 to 16 and every L from 1 to 12, F from 16 to
-1376, V from 68 to 8136 and C from 2 to 256, with P_ROPE above C in 256 tests
-and P up to 62,536. 113 ran on the cut build, 216 set ``KV_EN``, 66 were rings,
-277 slid the window, 42 reset the engine and 360 had backpressure. Every test
-of seeds 1 and 3 passed, with an interrupt wait shorter than this tree's. The
-250 tests of seed 2 passed with this tree's wait (Test cases, Interrupt wait),
-the slowest at 0.52 of it. Four of them are deep narrow jobs of 10 to 12
-layers with one or two heads, whose time goes mostly into the per-layer terms
-of the wait, and they are in the top-level list as ``soak_s2_026``,
-``soak_s2_038``, ``soak_s2_128`` and ``soak_s2_198``.
+Seeds 1, 2 and 3 ran 100, 250 and 200 tests with ``JOBS=2``, and all 550
+passed. They held 648 jobs, every one ending OK in the model, and covered
+every H and L, F from 16 to 1376, V from 68 to 8136 and C from 2 to 256, with
+P_ROPE above C in 256 tests and P up to 62,536. 113 ran on the cut build, 216
+set ``KV_EN``, 66 were rings, 277 slid the window, 42 reset the engine and 360
+had backpressure. Seeds 1 and 3 ran with an interrupt wait shorter than this
+tree's, and seed 2 with this tree's wait, reaching 0.52 of it at most. Four
+seed 2 tests are deep narrow jobs (10 to 12 layers, one or two heads) that
+spend their time mostly in the per-layer terms of the wait, and they are in
+the top-level list as ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128`` and
+``soak_s2_198``.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` installs what is missing and runs every check once, in four stages
-side by side. It installs numpy and pytest with pip, or from the Debian
-packages (``python3-numpy``, ``python3-pytest``) where pip is refused as an
-externally managed environment. A failed stage leaves the others running, and
-CI fails when any of them fails.
+side by side. numpy and pytest come from pip, or from ``python3-numpy`` and
+``python3-pytest`` where pip refuses an externally managed environment. A
+failed stage leaves the others running, and CI fails when any stage fails.
 
 ==========  ============================================================  ========================================================
 Stage       Commands                                                      Parallel work
@@ -1148,57 +1072,53 @@ Stage       Commands                                                      Parall
 ==========  ============================================================  ========================================================
 
 An elaboration read peaks near 7 GB and the compile jobs of the other stages
-can take about 8 GB, so on a machine with 24 GB the reads run one at a time.
-The mutants run after the tests so that their builds do not compile beside the
-test builds, and every Verilator build compiles through ccache
-(``build/ccache``), which helps the mutants most. ``make test COVERAGE=1``
-passes or fails exactly as ``make test`` does, and ``make coverage-report``
-fails when a unit, or a top-level test expected to pass, left no data, so a
-partial or stale run cannot pass. Only the default seed of each unit is merged.
-Each stage writes ``build/ci/<stage>.log``, and a failed stage's whole log is
-printed at the end. With a stand-in ``make`` that fails one chosen target, a
-failure of ``make lint``, ``make formal`` or ``make coverage-report`` each made
-the run exit with 1 and name that stage while the other stages ran to their
-end.
+can take about 8 GB, so on a 24 GB machine the reads run one at a time. The
+mutants run after the tests so that their builds do not compile beside the
+test builds, and every Verilator build goes through ccache (``build/ccache``).
+``make test COVERAGE=1`` passes or fails exactly as ``make test`` does, and
+``make coverage-report`` fails when a unit, or a top-level test expected to
+pass, left no data, so a partial or stale run cannot pass. Only the default
+unit seeds are merged. Each stage writes ``build/ci/<stage>.log``, and the
+whole log of a failed stage is printed at the end. A stand-in ``make`` that
+failed ``make lint``, ``make formal`` or ``make coverage-report`` made the run
+exit with 1 and name that stage, while the other stages ran to their end.
 
 The clean run of this tree took 29 minutes and 193 CPU minutes on an idle
-machine with 8 cores and 23 GB available (``.ci/run``), from a fresh clone
-with an empty HOME and only Debian's ``python3`` (3.13) on the PATH. Every
-stage passed: lint in 1 minute, formal in 18 (43 of 43 tasks, 24 of 24 planted
-rows caught), elaboration in 27 with one read at a time, and the tests in 29
-(the model's 145 tests, 12 unit testbenches, 416 of 416 top-level tests, the
-coverage figures of Coverage and the 31 mutant rows). The same run on the same
-RTL and tests, beside two layout routes and a netlist build, took 46 minutes
-and 165 CPU minutes.
+machine with 8 cores and 23 GB available, from a fresh clone with an empty
+HOME and only Debian's ``python3`` (3.13) on the PATH. Every stage passed:
+lint in 1 minute, formal in 18, elaboration in 27 with one read at a time, and
+the tests in 29 (145 model tests, 12 unit testbenches, 416 of 416 top-level
+tests, the coverage figures and the 31 mutant rows).
 
 Synthesis
 ---------
 
-``make synth`` runs the stock OpenROAD-flow-scripts synthesis on ASAP7 with the
-slang frontend and ``syn/constraints.sdc``, one clock of 2,220 ps with separate
-minimum and maximum delays on every port. abc did not finish a flat netlist in
-over an hour, so ``syn/synth_keep.tcl`` keeps every unit and its large blocks
-as modules for abc to map one at a time. ``syn/timing.tcl`` times the whole
-netlist at the WC corner and reports the worst slack, the cells and flops of
-each unit, the largest flop arrays and the worst paths with their RTL files,
-and ``syn/check_report.py`` fails on any missing or unparsed section.
+``make synth`` runs the stock OpenROAD-flow-scripts synthesis on ASAP7 with
+the slang frontend and ``syn/constraints.sdc``, one clock of 2,220 ps with
+separate minimum and maximum delays on every port. ``syn/synth_keep.tcl``
+keeps every unit and its large blocks as modules so that abc maps them one at
+a time, because abc did not finish the flat netlist within an hour.
+``syn/timing.tcl`` times the whole netlist at the WC corner and reports the
+worst slack, the cells and flops of each unit, the largest flop arrays and the
+worst paths with their RTL files, and ``syn/check_report.py`` fails on a
+missing or unparsed section.
 
-The RAM wrapper maps an array to a fakeram macro above 4,096 bits of its size
-in the full build (``FULL_WIDTH`` and ``FULL_DEPTH``, which default to
-``WIDTH`` and ``DEPTH``), which the scratchpad banks, the attention score
-buffer and the norm weights pass so that the arrays the cut parameters shrink
-stay on macros. ``memory_collect`` in Yosys counts 19,584 flop bits in the
-wrapper and 171 macros in the full build, and 15,572 and 89 in the cut build.
+The RAM wrapper maps an array to a fakeram macro when its size in the full
+build (``FULL_WIDTH`` and ``FULL_DEPTH``, defaulting to ``WIDTH`` and
+``DEPTH``) is above 4,096 bits, so the scratchpad banks, attention score
+buffer and norm weights stay on macros in the cut build. ``memory_collect``
+counts 19,584 flop bits in the wrapper and 171 macros in the full build, and
+15,572 and 89 in the cut build.
 
-``make synth`` of the full build ran on a tree whose product RTL differs from
-this one's only in checker files and in the layout-only parameters of
-``sn_wld`` (``BUILT_BANKS``, ``TBL_DEPTH``) and ``sn_spm`` (``AMAX_SLOTS``),
-whose defaults keep the earlier logic in a generate branch of its own. It met 2,220 ps at the WC corner with a
-worst setup slack of +192.3 ps and no failing endpoint, at 2,727,484 cells and
-171 macros, with no latch and no problem from the Yosys check. The worst path
-runs in five levels from the scratchpad's read word select to the address pins
-of its bank macros. The run took 3 hours 8 minutes, mostly on one core, and
-peaked at 12.1 GB.
+``make synth`` of the full build ran on RTL that differs from this tree's RTL
+only in checker files and in the layout-only parameters of ``sn_wld``
+(``BUILT_BANKS``, ``TBL_DEPTH``) and ``sn_spm`` (``AMAX_SLOTS``), whose
+defaults build the synthesized logic in a generate branch of its own. It met
+2,220 ps at the WC corner with a worst setup slack of +192.3 ps and no failing
+endpoint, at 2,727,484 cells and 171 macros, with no latch and no problem from
+the Yosys check. The worst path runs in five levels from the scratchpad's read
+word select to the address pins of its bank macros. The run took 3 hours 8
+minutes, mostly on one core, and peaked at 12.1 GB.
 
 =====  =========  ======  ======  =====  =======  ======  ======
 Unit   Cells      Flops   Macros  Unit   Cells    Flops   Macros
@@ -1214,47 +1134,44 @@ ffn    130,305    11,619  4       csr    3,155    370     0
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
 
-``make elab`` reads both builds through slang, once flattened and once with the
-flags of the synthesis flow (``--keep-hierarchy`` among them), so a frontend
-failure of the synthesis read shows up in CI without a synthesis run, and runs
-``syn/elab.ys`` after each read. The script converts the processes without
-``opt_expr`` or ``opt_clean``, so the checks see every cell that slang
-produced. A latch fails the read, and ``check -assert`` fails on a
-combinational loop, a net with two drivers or a net used but never driven. Note
-that slang turns an ``always_comb`` block that misses an assignment into a loop
-rather than a latch. Because ``check`` costs the square of a cell's width,
-muxes wider than 64 bits (the tile buffers of ``sn_tmx`` give 8,192 bits) and
-demuxes are first cut into slices that keep every path and driver
-(``syn/elab_slice.v``), and because it does not follow a path through an
-instance, the reads that keep the hierarchy also check the flattened flop-free
-paths between each module's ports and its instances.
+``make elab`` reads both builds through slang, once flattened and once with
+the flags of the synthesis flow (``--keep-hierarchy`` among them), so a
+frontend failure of the synthesis read shows in CI, and runs ``syn/elab.ys``
+after each read. The script converts processes without ``opt_expr`` or
+``opt_clean``, so the checks see every cell that slang produced. A latch fails
+the read, and ``check -assert`` fails on a combinational loop, a net with two
+drivers or a net used but never driven. Note that slang turns an
+``always_comb`` block that misses an assignment into a loop, not a latch.
+``check`` costs the square of a cell's width, so muxes wider than 64 bits (the
+tile buffers of ``sn_tmx`` give 8,192) and demuxes are first cut into slices
+that keep every path and driver (``syn/elab_slice.v``). It does not follow a
+path through an instance, so the reads that keep the hierarchy also check the
+flattened flop-free paths between each module's ports and its instances.
 
-Every read failed on copies of the tree with each of these faults: a latch
-(``sn_csr`` without the default of its read mux, reported as loops through
-``read_data``), a loop in a module (``pslverr`` ORed into ``write_error``), a
-loop across modules (``sn_ffn`` feeding the quotient of each ``u_round64`` back
-into its input, 576 loops seen only by the second ``check`` of a read that
-keeps the hierarchy), an undriven net and a net with two continuous
-assignments. A read stops at its first failed ``check``, so the reads that keep
-the hierarchy ran these faults in separate copies.
+Every read failed on copies of the tree with a latch (``sn_csr`` without the
+default of its read mux, reported as loops through ``read_data``), a loop in a
+module (``pslverr`` ORed into ``write_error``), a loop across modules
+(``sn_ffn`` feeding the quotient of each ``u_round64`` back into its input,
+576 loops seen only by the second ``check`` of a read that keeps the
+hierarchy), an undriven net and a net with two continuous assignments. A read
+stops at its first failed ``check``, so the reads that keep the hierarchy ran
+each fault in its own copy.
 
 Unit layout
 -----------
 
-``make pnr`` takes each unit through the stock flow to detailed route, from one
-config (``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraints.sdc``), with
-the unit's SystemVerilog interface ports flattened through slang. Ports that
-reach the chip keep the budgets of the top-level SDC, and every interface port
-gets half the cycle on each side. ``syn/pnr/check.tcl`` and
-``syn/pnr/check_pnr.py`` fail a unit on an unrouted net, a router DRC
-violation, a row without a tap cell or negative setup or hold slack at the WC
-or BC corner.
-
-The flow does not list the config among a stage's inputs, so
-``syn/pnr/stamp.py`` runs before every ``pnr`` and ``gate-test`` target and
-removes a unit's results when the config, the SDC, a source or include file or
-a flow variable that the config sets has changed. Any edit of the config or of
-``rtl/sn_top.f``, even a comment, therefore makes every unit synthesize again.
+``make pnr`` takes each unit through the stock flow to detailed route, from
+one config (``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraints.sdc``),
+with the unit's interface ports flattened through slang. Ports that reach the
+chip keep the budgets of the top-level SDC, and every interface port gets half
+the cycle on each side. ``syn/pnr/check.tcl`` and ``syn/pnr/check_pnr.py``
+fail a unit on an unrouted net, a router DRC violation, a row without a tap
+cell or negative setup or hold slack at the WC or BC corner. The flow does not
+list the config as a stage input, so ``syn/pnr/stamp.py`` runs before every
+``pnr`` and ``gate-test`` target and removes a unit's results when the config,
+the SDC, a source or include file or a flow variable that the config sets has
+changed. Any edit of the config or of ``rtl/sn_top.f``, even a comment,
+therefore makes every unit synthesize again.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -1592,83 +1509,74 @@ Acceptance at the maximum shape
 
 Every logits row streams the whole 4 MiB embedding at 16 bytes a cycle, about
 262,000 cycles, so the maximum-shape jobs of ``make accept`` are cut short.
-Greedy generation and cached decode slide only once, the sampled jobs run three
-steps from an 8-token prompt, and scoring at C = 256 runs one window of 256
-rows (``acc_max_score_c256``, 98 minutes).
+Greedy generation and cached decode slide only once, the sampled jobs run
+three steps from an 8-token prompt, and scoring at C = 256 runs one window of
+256 rows (``acc_max_score_c256``, 98 minutes).
 
 Abort proof windows
 ~~~~~~~~~~~~~~~~~~~
 
-The abort proofs are bounded and small (Formal, Properties and depths), and
-inside the job loop they take only aborts in the windows of the ``abort_loop``
-tasks (Formal, Abort proofs). Later aborts in the loop, aborts in its other
-steps (table load, embeds, norms, token reads and writes), other shapes and
-memory latencies rest on ``sn_cmd_abort_chk`` in simulation for the
-2,000-cycle figure.
+The abort proofs are bounded and small (Formal), and inside the job loop they
+take only aborts in the windows of the ``abort_loop`` tasks. Aborts after
+those windows or in the other steps of the loop (table load, embeds, norms,
+token reads and writes), other shapes and other memory latencies rest on
+``sn_cmd_abort_chk`` in simulation for the 2,000-cycle figure.
 
-The loop proofs rest on the Yosys simulation of their start being conservative.
-On small designs ``sim`` gave x wherever an x input could change the result for
-``$add``, ``$sub``, ``$shl``, ``$mux``, ``$bmux``, ``$demux``, ``$eq``,
-``$ne``, ``$ge`` and ``$reduce_or``, and the other cell kinds (``$pmux``,
-``$bwmux``, the other compares, reductions and logic cells) were not tested on
-their own. The first token is odd there, and ``make formal-start`` covers every
-other token but EOS for the fill, the only phase after a token. The logits
-cover from reset took 798 s on a heavily loaded machine, close to the 900 s
-limit.
+The loop proofs rest on the Yosys simulation of their start being
+conservative. On small designs ``sim`` gave x wherever an x input could change
+the result for ``$add``, ``$sub``, ``$shl``, ``$mux``, ``$bmux``, ``$demux``,
+``$eq``, ``$ne``, ``$ge`` and ``$reduce_or``, and the other cell kinds
+(``$pmux``, ``$bwmux``, the other compares, reductions and logic cells) were
+not tested on their own. The first token is odd there, and
+``make formal-start`` covers every other token but EOS for the fill, the only
+phase after a token. The logits cover from reset took 798 s on a heavily
+loaded machine, close to the 900 s limit.
 
 ``SETTLE`` is a local parameter of ``sn_cmd_ring`` and is not derived from
 anything. A drain without it still passes every abort task, because no real
-client requests after the flush cycle (``abort_quiet``). On a harness whose
-clients may request up to K cycles after the flush, the ring as built passed
-the ``spill`` task for K of 1 to 3 and failed on ``a_abort_status_last`` for
-K = 4, where the late write loses the arbiter of ``sn_dma_wr`` to the status
-write. The settle time therefore covers requests up to three cycles after the
-flush. Whether a job that ends without a fault needs it was not examined.
-
-Coverage of case items in functions
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Verilator 5.052 records no hits on case items inside functions evaluated from
-continuous assignments, so a few such items in ``sn_wld_tbl``, ``sn_spm`` and
-``sn_ffn`` read as missed although they run. They are counted as missed, not
-excluded.
+client requests after the flush cycle (``abort_quiet``). With harness clients
+that may request up to K cycles after the flush, the ring passed the ``spill``
+task for K of 1 to 3 and failed on ``a_abort_status_last`` for K = 4, where
+the late write loses the ``sn_dma_wr`` arbiter to the status write. The settle
+time therefore covers requests up to three cycles after the flush. Whether a
+job that ends without a fault needs it was not examined.
 
 Requests without a test
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A counter read in mid-count needs the expected count of its access cycle, which
-``+cycle_check`` keeps only for ``CNT_CYCLES`` and compares only at the end.
-``RACE`` checks only the bit of the job it races, so it cannot clear the other
-bit on the completion edge. Nothing places an ``IRQ_ENABLE`` write on the
-completion edge or an ``ABORT`` between the take of a slot and its descriptor
+A counter read in mid-count has no test, because ``+cycle_check`` keeps the
+expected count only for ``CNT_CYCLES`` and compares it only at the end.
+``RACE`` checks only the bit of the job it races, so the other bit is never
+cleared on the completion edge. No test writes ``IRQ_ENABLE`` on the
+completion edge or ``ABORT`` between the take of a slot and its descriptor
 request. The model cannot give a job whose outputs overlap its inputs, and the
 testbench cannot write memory during a run, so a descriptor changed in mid-job
-or a token read back cannot be shown. Two jobs never share a K/V buffer.
-``meet_abort_at_end`` enables ``DONE`` rather than ``ERROR``, so the abort
-check's ``irq`` rule does not apply to it, and ``meet_chain`` runs without the
-checks that need ``results.txt``.
+or a token read back is not shown. Two jobs never share a K/V buffer.
+``meet_abort_at_end`` enables ``DONE`` rather than ``ERROR``, so the ``irq``
+rule of the abort check does not apply to it, and ``meet_chain`` runs without
+the checks that need ``results.txt``.
 
 Counter checks
 ~~~~~~~~~~~~~~
 
 The high words of the counters are only read at zero, since no test comes near
-2^32 cycles or bytes. ``CNT_BITLINEAR`` and an aborted job's ``CNT_BUSY`` are
-only checked against ranges. The 80 sweeps of ``abort_flush``, ``abort_fetch``
-and ``abort_att_spill`` and the two ``meet_abort`` tests do not check ``BUSY``
-and the counters to the cycle. A failed status write on a job that otherwise
-ends OK is tested only on job 0 of two, never on the last job of a ring or on a
-faulting job with the counters checked. ``score_p65535`` reaches neither the
-last window nor a row index above 7, because scoring all 65,534 rows would take
-millions of cycles.
+2^32 cycles or bytes. ``CNT_BITLINEAR`` and the ``CNT_BUSY`` of an aborted job
+are only checked against ranges. The 80 sweeps of ``abort_flush``,
+``abort_fetch`` and ``abort_att_spill`` and the two ``meet_abort`` tests do
+not check ``BUSY`` and the counters to the cycle. A failed status write on a
+job that otherwise ends OK is tested only on job 0 of two, never on the last
+job of a ring or on a faulting job with the counters checked. ``score_p65535``
+reaches neither the last window nor a row index above 7, because scoring all
+65,534 rows would take millions of cycles.
 
 Spill proof and ``sn_cmd``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Which operations write the F store and the K/V bank was read from ``sn_ffn``,
-``sn_nrm`` and ``sn_rnd``, not proved, and the sequencer proof assumes that a
-fault's flush empties every unit before the fault clears. Overlap between two
-K/V blocks needs runs of more than 64 rows and rests on the induction alone,
-with no planted bug that gives a trace there.
+``sn_nrm`` and ``sn_rnd``, not proved, and the sequencer proof assumes that
+the flush of a fault empties every unit before the fault clears. Overlap
+between two K/V blocks needs runs of more than 64 rows and rests on the
+induction alone, with no planted bug that gives a trace there.
 
 CI time
 ~~~~~~~
@@ -1694,41 +1602,43 @@ Mutant run time
 
 A mutant in ``sn_cmd`` or a top-level row recompiles nearly every object, so
 those rows take the longest. The eqy proof of row 28 runs about 2,200 yosys
-jobs within its 900 s beside the row's compile jobs, and a heavily loaded
+jobs within its 900 s beside the compile jobs of the row, and a heavily loaded
 machine can run it out of time, which fails ``make mutants``.
 
 Table load time
 ~~~~~~~~~~~~~~~
 
-The job's tables load one entry per cycle through a 16-beat queue (the
-microarchitecture document, Table loader), about 28,000 cycles per job at 150
-cycles of read latency, which is part of every job's cycles above.
+The tables of a job load one entry per cycle through a 16-beat queue (the
+microarchitecture document, Table loader). This takes about 28,000 cycles per
+job at 150 cycles of read latency and is part of every cycle count above.
 
 K/V record checks
 ~~~~~~~~~~~~~~~~~
 
-The expected K/V lines follow this engine's spill rules. The interface
-specification fixes reuse, the write-once rule and what a BAD_TOKEN or BAD_TRIT
-job may leave, but not which rows a step spills, so an engine that met it with
-other spills would fail these checks. An engine that dropped every queued spill
-at BAD_TRIT would still pass. The write-once rule is kept by address and would
-misfire if two jobs shared a K/V buffer, which no test does. The padding after
-the maxima is never checked, and no test checks that a K/V write never overlaps
-a read still in flight, because the specification gives neither a rule.
+The expected K/V lines follow the spill rules of this engine. The interface
+specification fixes reuse, the write-once rule and what a BAD_TOKEN or
+BAD_TRIT job may leave, but not which rows a step spills, so an engine that
+met it with other spills would fail these checks. An engine that dropped every
+queued spill at BAD_TRIT would still pass. The write-once rule is kept by
+address and would misfire if two jobs shared a K/V buffer, which no test does.
+The padding after the maxima is never checked. No test checks that a K/V write
+never overlaps a read still in flight, because the specification gives no rule
+for it.
 
 Spill and F store at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The ``kv_spill_ffn`` tests catch a missing or much shortened wait for the
 spill, not one a few cycles short, which rests on the sequencer proof and on
-``a_f_store_outside_spill``. A decode spill below D = 512 fits in the write
-bursts that ``sn_dma`` collects, so the cut build never holds one open.
+``a_f_store_outside_spill``. The ports cannot tell the FFN phase waiting from
+other pauses. A decode spill below D = 512 fits in the write bursts that
+``sn_dma`` collects, so the cut build never holds one open.
 
-ABORT that meets a job's end
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+ABORT that meets the end of a job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 No test fixes which outcome the engine gives in the window that the interface
 specification leaves free (``abort_after_job_end`` accepts either).
-``--abort-after`` places the ``ABORT`` by a cycle count from the doorbell, so a
-change in the job's timing can move it out of the window without failing the
-test. The outcome of each run is in its log.
+``--abort-after`` places the ``ABORT`` by a cycle count from the doorbell, so
+a change in the timing of the job can move it out of the window without
+failing the test. The outcome of each run is in its log.
