@@ -198,7 +198,7 @@ paired panel the beats alternate gate and up over the same eight indices
 (gate 0-7, up 0-7, gate 8-15, and so on).
 
 The unit layout builds ``sn_tmx`` with fewer tile rows, set by its parameter
-``BUILT_ROWS`` (64 in the product, 3 in the layout build). Each built row keeps
+``BUILT_ROWS`` (64 in the product, 1 in the layout build). Each built row keeps
 its tile registers, the three dot stages and its 19-bit accumulator as in the
 product. The other rows have no logic, so they drain as zero. We pad the
 accumulator RAM word of a small build past the 4,096-bit flop limit of
