@@ -109,7 +109,7 @@ perf:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200
 
 # Acceptance at the reference shape and three synthetic shapes up to the
-# maximum, outside CI (about two hours with three workers)
+# maximum, outside CI (close to three hours with JOBS=2)
 accept:
 	$(PYTHON) dv/tests/run_top.py --tests dv/tests/accept_tests.txt --build-dir $(BUILD)/accept \
 	  --timeout 14400 -j $(JOBS)

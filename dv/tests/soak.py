@@ -12,8 +12,8 @@ MAX_L = 12
 MAX_V = 8192
 
 # Rough cycles of one job, to keep each test to a few minutes of simulation.
-# It is not a bound and the testbench watchdog does not use it. The first
-# soak runs took two to four times the sum below, so it is scaled by 3.
+# It is not a bound and the testbench watchdog does not use it. Soak runs
+# take two to four times the sum below, so it is scaled by 3.
 BUDGET = 5_000_000
 
 
