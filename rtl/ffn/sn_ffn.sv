@@ -8,7 +8,10 @@ module sn_ffn
   import sn_pkg::*;
 #(
     // Fewer copies, and so fewer lanes, for the layout build only
-    parameter int COPIES = LANES / 2
+    parameter int COPIES = LANES / 2,
+    // Lanes below HALF, which read the table in stage 2. The layout build can
+    // leave them out.
+    parameter bit LOW_LANES = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +24,7 @@ module sn_ffn
 );
 
   localparam int HALF = LANES / 2;
-  localparam int BUILT_LANES = 2 * COPIES;
+  localparam int BUILT_LANES = LOW_LANES ? 2 * COPIES : COPIES;
   localparam int PER_WORD = 8;
   localparam int TABLE_WORDS = (TABLE_ENTRIES + PER_WORD - 1) / PER_WORD;
   localparam int TABLE_AW = $clog2(TABLE_WORDS);
@@ -67,8 +70,11 @@ module sn_ffn
   endfunction
 
   // Copy c serves lane c and lane HALF + c, so a smaller build keeps both
-  // table read stages.
+  // table read stages. Without LOW_LANES only lane HALF + c is built.
   function automatic int built_lane(input int lane);
+    if (!LOW_LANES) begin
+      return HALF + lane;
+    end
     return (lane < COPIES) ? lane : HALF + lane - COPIES;
   endfunction
 
@@ -275,24 +281,12 @@ module sn_ffn
   logic [COPIES-1:0][TABLE_AW-1:0] table_raddr;
   logic table_read;
   logic [BUILT_LANES-1:0][J_W-1:0] index_q3;
-  logic [COPIES-1:0][2:0] pick_q3;
   logic [COPIES-1:0][2:0] pick_q4;
+  logic [BUILT_LANES-1:0][TBL_W:0] weight_q5;
 
   assign gate_q2 = stage_valid[2] && (beat_q[2].matrix == MAT_GATE);
   assign gate_q3 = stage_valid[3] && (beat_q[3].matrix == MAT_GATE);
   assign table_read = gate_q2 || gate_q3;
-
-  always_comb begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      if (table_we) begin
-        table_raddr[copy] = table_waddr;
-      end else if (gate_q3) begin
-        table_raddr[copy] = TABLE_AW'(index_q3[COPIES+copy] >> 3);
-      end else begin
-        table_raddr[copy] = TABLE_AW'(index_q2[copy] >> 3);
-      end
-    end
-  end
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     sn_ram_sp #(
@@ -308,31 +302,75 @@ module sn_ffn
     );
   end
 
-  always_ff @(posedge clk) begin
-    index_q3 <= index_q2;
-    for (int copy = 0; copy < COPIES; copy++) begin
-      pick_q3[copy] <= index_q2[copy][2:0];
-      pick_q4[copy] <= index_q3[COPIES+copy][2:0];
+  if (LOW_LANES) begin : g_both_reads
+    logic [COPIES-1:0][2:0] pick_q3;
+    logic [BUILT_LANES-1:0][TBL_W-1:0] entry_q4;
+
+    always_comb begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        if (table_we) begin
+          table_raddr[copy] = table_waddr;
+        end else if (gate_q3) begin
+          table_raddr[copy] = TABLE_AW'(index_q3[COPIES+copy] >> 3);
+        end else begin
+          table_raddr[copy] = TABLE_AW'(index_q2[copy] >> 3);
+        end
+      end
     end
-  end
 
-  // Stage 3 holds the low lanes, stage 4 has all eight and forms s
-  logic [BUILT_LANES-1:0][TBL_W-1:0] entry_q4;
-  logic [BUILT_LANES-1:0][  TBL_W:0] weight_q5;
-
-  always_ff @(posedge clk) begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      entry_q4[copy] <= table_rdata[copy][pick_q3[copy]];
+    always_ff @(posedge clk) begin
+      index_q3 <= index_q2;
+      for (int copy = 0; copy < COPIES; copy++) begin
+        pick_q3[copy] <= index_q2[copy][2:0];
+        pick_q4[copy] <= index_q3[COPIES+copy][2:0];
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < BUILT_LANES; lane++) begin
-      logic [TBL_W-1:0] entry;
-      entry = (lane < COPIES) ? entry_q4[lane % COPIES] :
-          table_rdata[lane%COPIES][pick_q4[lane%COPIES]];
-      weight_q5[lane] <= beat_q[4].value[lane][ACT_W-1] ? (TBL_W + 1)'(SIG_ONE) - (TBL_W + 1)'(entry) :
-          (TBL_W + 1)'(entry);
+    // Stage 3 holds the low lanes, stage 4 has all eight and forms s
+    always_ff @(posedge clk) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        entry_q4[copy] <= table_rdata[copy][pick_q3[copy]];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int lane = 0; lane < BUILT_LANES; lane++) begin
+        logic [TBL_W-1:0] entry;
+        entry = (lane < COPIES) ? entry_q4[lane % COPIES] :
+            table_rdata[lane%COPIES][pick_q4[lane%COPIES]];
+        weight_q5[lane] <= beat_q[4].value[lane][ACT_W-1] ? (TBL_W + 1)'(SIG_ONE) - (TBL_W + 1)'(entry) :
+            (TBL_W + 1)'(entry);
+      end
+    end
+  end else begin : g_high_reads
+    // Only the stage 3 lanes are built. The stage 2 slot of the port keeps
+    // its select and reads word 0, as the tie-off of the missing lane.
+    always_comb begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        if (table_we) begin
+          table_raddr[copy] = table_waddr;
+        end else if (gate_q3) begin
+          table_raddr[copy] = TABLE_AW'(index_q3[copy] >> 3);
+        end else begin
+          table_raddr[copy] = '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      index_q3 <= index_q2;
+      for (int copy = 0; copy < COPIES; copy++) begin
+        pick_q4[copy] <= index_q3[copy][2:0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int lane = 0; lane < BUILT_LANES; lane++) begin
+        logic [TBL_W-1:0] entry;
+        entry = table_rdata[lane][pick_q4[lane]];
+        weight_q5[lane] <= beat_q[4].value[lane][ACT_W-1] ? (TBL_W + 1)'(SIG_ONE) - (TBL_W + 1)'(entry) :
+            (TBL_W + 1)'(entry);
+      end
     end
   end
 

@@ -51,7 +51,9 @@ SN_LAYOUT_att = BUILT_HEADS 1 BUILT_LANES 4
 # rows as the context, so only 16 code slots keep their maxima.
 SN_LAYOUT_spm = C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0 AMAX_SLOTS 16
 SN_LAYOUT_spm_kv = C_CAP 16 LINE_LANES 32
-SN_LAYOUT_ffn = COPIES 1
+# ffn builds lane 4 alone, which reads its SIGMOID copy in stage 3 and forms
+# the weight straight from the macro output (lanes 0 and 4 came to 28,964 cells)
+SN_LAYOUT_ffn = COPIES 1 LOW_LANES 0
 SN_LAYOUT_head = H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0
 
 # sn_dma builds two of the four 32-bit words of its read and write data paths
