@@ -1,6 +1,11 @@
 // Unit testbench for sn_ffn with a small scratchpad model
-module tb_ffn;
+module tb_ffn
   import sn_pkg::*;
+#(
+    // Layout sizes of sn_ffn, set with -G for a run at the layout size
+    parameter int COPIES = LANES / 2,
+    parameter bit LOW_LANES = 1'b1
+);
 
   logic clk;
   logic rst_n;
@@ -21,7 +26,10 @@ module tb_ffn;
   sn_vec_wr_if vec_wr ();
   sn_sink_if sink ();
 
-  sn_ffn u_dut (
+  sn_ffn #(
+      .COPIES(COPIES),
+      .LOW_LANES(LOW_LANES)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .job(job.unit),
@@ -63,6 +71,13 @@ module tb_ffn;
     if (j > 1024) j = 1024;
     s = (gate >= 0) ? longint'(sigmoid[j]) : 65536 - longint'(sigmoid[j]);
     return ref_s(ref_r(gate * s, 65536));
+  endfunction
+
+  // A lane left out of a reduced build writes zero
+  function automatic bit lane_built(int lane);
+    int copy;
+    copy = lane % (LANES / 2);
+    return (copy < COPIES) && (LOW_LANES || lane >= LANES / 2);
   endfunction
 
   // Scratchpad model
@@ -118,7 +133,9 @@ module tb_ffn;
             want.word
         );
       for (int lane = 0; lane < LANES; lane++) begin
-        if (sext20(longint'(vec_wr.data[lane])) != want.data[lane])
+        longint expected;
+        expected = lane_built(lane) ? want.data[lane] : 0;
+        if (sext20(longint'(vec_wr.data[lane])) != expected)
           $fatal(
               1,
               "write region %0d lane %0d got %0d want %0d",
@@ -127,7 +144,7 @@ module tb_ffn;
               sext20(
                   longint'(vec_wr.data[lane])
               ),
-              want.data[lane]
+              expected
           );
         if (want.region == VREG_X) x_mem[want.row][want.word][lane] = want.data[lane];
       end
