@@ -7,9 +7,16 @@ module sn_nrm
   import sn_pkg::*;
 #(
     parameter int H_CAP = H_MAX,
-    // Fewer lanes, and the RMS scale left out, for the layout build only
+    // Fewer lanes, and the RMS scale left out, for the layout build only.
+    // DIVIDE_LANES, at most BUILT_LANES, applies to the divide passes alone.
     parameter int BUILT_LANES = LANES,
-    parameter bit SCALE = 1'b1
+    parameter int DIVIDE_LANES = BUILT_LANES,
+    parameter bit SCALE = 1'b1,
+    // Queue depths, at least 1, smaller only in the layout build
+    parameter int DIV_DEPTH = 8,
+    parameter int TAG_DEPTH = 16,
+    parameter int CTX_DEPTH = 4,
+    parameter int OUT_DEPTH = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,10 +36,7 @@ module sn_nrm
   localparam int WT_BEAT_W = LANES * NORMW_W;
   localparam int WT_PAIR_W = 2 * WT_BEAT_W;
   localparam int NUM_W = NORM_NUM_W;
-  localparam int DIV_DEPTH = 8;
   localparam int CREDIT_W = $clog2(DIV_DEPTH + 1);
-  localparam int TAG_DEPTH = 16;
-  localparam int CTX_DEPTH = 4;
   localparam int TAG_W = 16;
 
   typedef enum logic [1:0] {
@@ -88,14 +92,21 @@ module sn_nrm
 
   assign flush = job.flush;
 
-  // Lanes past BUILT_LANES read as zero
+  // Lanes past BUILT_LANES read as zero, and past DIVIDE_LANES in the
+  // divide passes
   logic [LANES-1:0][ACT_W-1:0] rd_data;
+  logic [LANES-1:0][ACT_W-1:0] div_data;
   logic [LANES-1:0][ACT_W-1:0] div_quo;
+
+  if (DIVIDE_LANES > BUILT_LANES) begin : g_bad_lanes
+    $error("sn_nrm divides at most the %0d lanes it builds", BUILT_LANES);
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      rd_data[lane] = (lane < BUILT_LANES) ? vec_rd.rsp_data[lane] : '0;
-      div_quo[lane] = (lane < BUILT_LANES) ? vdiv.rsp_quo[lane] : '0;
+      rd_data[lane]  = (lane < BUILT_LANES) ? vec_rd.rsp_data[lane] : '0;
+      div_data[lane] = (lane < DIVIDE_LANES) ? vec_rd.rsp_data[lane] : '0;
+      div_quo[lane]  = (lane < DIVIDE_LANES) ? vdiv.rsp_quo[lane] : '0;
     end
   end
 
@@ -165,6 +176,7 @@ module sn_nrm
   logic wt_write;
   logic [WT_AW-1:0] wt_write_addr;
   logic [WT_PAIR_W-1:0] wt_write_data;
+  logic [WT_PAIR_W-1:0] wt_stored;
   logic wt_read;
   logic [WT_AW-1:0] wt_read_addr;
   logic wt_read_q;
@@ -193,6 +205,14 @@ module sn_nrm
     end
   end
 
+  // Weights of lanes past DIVIDE_LANES are stored as zero
+  always_comb begin
+    for (int entry = 0; entry < 2 * LANES; entry++) begin
+      wt_stored[entry*NORMW_W+:NORMW_W] = (entry % LANES < DIVIDE_LANES) ?
+          wt_write_data[entry*NORMW_W+:NORMW_W] : '0;
+    end
+  end
+
   sn_ram_sp #(
       .WIDTH(WT_PAIR_W),
       .DEPTH(WT_DEPTH),
@@ -202,7 +222,7 @@ module sn_nrm
       .en(wt_write || wt_read),
       .we(wt_write),
       .addr(wt_write ? wt_write_addr : wt_read_addr),
-      .wdata(wt_write_data),
+      .wdata(wt_stored),
       .rdata(wt_rdata)
   );
 
@@ -596,7 +616,7 @@ module sn_nrm
     st1_last <= tag_out.last;
     st1_wmode <= tag_out.wmode;
     st1_word <= tag_out.word;
-    st1_x <= rd_data;
+    st1_x <= div_data;
   end
 
   // 4 X w for the norm, 127 X for A8
@@ -694,7 +714,7 @@ module sn_nrm
       vdiv.req_num[lane] = {
         {(DIV_NUM_W - NUM_W) {beat_out.num[lane][NUM_W-1]}}, beat_out.num[lane]
       };
-      if (lane >= BUILT_LANES) begin
+      if (lane >= DIVIDE_LANES) begin
         vdiv.req_num[lane] = '0;
       end
     end
@@ -705,7 +725,8 @@ module sn_nrm
 
   sn_nrm_wb #(
       .CTX_DEPTH(CTX_DEPTH),
-      .TAG_W(TAG_W)
+      .TAG_W(TAG_W),
+      .OUT_DEPTH(OUT_DEPTH)
   ) u_wb (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,7 +3,9 @@ module sn_nrm_wb
   import sn_pkg::*;
 #(
     parameter int CTX_DEPTH = 4,
-    parameter int TAG_W = 16
+    parameter int TAG_W = 16,
+    // Output queue entries, one only in the layout build
+    parameter int OUT_DEPTH = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +33,6 @@ module sn_nrm_wb
 );
 
   localparam int TAG_FIRST = TAG_W - 1;
-  localparam int OUT_DEPTH = 2;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {

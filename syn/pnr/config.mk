@@ -69,7 +69,11 @@ SN_LAYOUT_rope = BUILT_LANES 2
 # as the units rnd_vdiv and nrm_scale, and their parents leave them out
 SN_LAYOUT_rnd = BUILT_LANES 1 DIVIDER 0
 SN_LAYOUT_rnd_vdiv = BUILT_LANES 1
-SN_LAYOUT_nrm = BUILT_LANES 2 SCALE 0
+# sn_nrm scans lanes 0 and 1, so that the sum of squares and the scan maximum
+# keep their first adder and compare, divides in lane 0 only and keeps one
+# entry per queue (two read tags). Two dividing lanes with the product queues
+# came to 28,068 cells.
+SN_LAYOUT_nrm = BUILT_LANES 2 DIVIDE_LANES 1 SCALE 0 DIV_DEPTH 1 TAG_DEPTH 2 CTX_DEPTH 1 OUT_DEPTH 1
 
 ifeq ($(SN_SIZE),layout)
   export VERILOG_TOP_PARAMS = $(SN_PARAMS_$(UNIT)) $(SN_LAYOUT_$(UNIT))
