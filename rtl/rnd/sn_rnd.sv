@@ -3,9 +3,12 @@
 module sn_rnd
   import sn_pkg::*;
 #(
-    // Fewer lanes, and the divider left out, for the layout build only
+    // Layout build only: fewer lanes and alpha entries, and the divider or
+    // the quantize stage left out
     parameter int BUILT_LANES = LANES,
-    parameter bit DIVIDER     = 1'b1
+    parameter int ALPHA_DEPTH = L_MAX * 7,
+    parameter bit DIVIDER     = 1'b1,
+    parameter bit QUANT       = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +24,8 @@ module sn_rnd
 );
 
   sn_rnd_scale #(
-      .BUILT_LANES(BUILT_LANES)
+      .BUILT_LANES(BUILT_LANES),
+      .ALPHA_DEPTH(ALPHA_DEPTH)
   ) u_scale (
       .clk(clk),
       .rst_n(rst_n),
@@ -31,16 +35,31 @@ module sn_rnd
       .epi_out(epi_scaled)
   );
 
-  sn_rnd_quant #(
-      .BUILT_LANES(BUILT_LANES)
-  ) u_quant (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(job.flush),
-      .epi_in(epi_rotated),
-      .epi_out(epi_out),
-      .kv_wr(kv_wr)
-  );
+  // The layout build can lay the quantize stage out alone as well
+  if (QUANT) begin : g_quant
+    sn_rnd_quant #(
+        .BUILT_LANES(BUILT_LANES)
+    ) u_quant (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(job.flush),
+        .epi_in(epi_rotated),
+        .epi_out(epi_out),
+        .kv_wr(kv_wr)
+    );
+  end else begin : g_no_quant
+    assign epi_rotated.ready = 1'b0;
+    assign epi_out.valid = 1'b0;
+    assign epi_out.beat = '0;
+    assign kv_wr.valid = 1'b0;
+    assign kv_wr.is_v = 1'b0;
+    assign kv_wr.pos = '0;
+    assign kv_wr.head = '0;
+    assign kv_wr.word = '0;
+    assign kv_wr.code = '0;
+    assign kv_wr.amax = '0;
+    assign kv_wr.last = 1'b0;
+  end
 
   // The layout build lays the divider out alone as its own unit
   if (DIVIDER) begin : g_divider

@@ -5,7 +5,8 @@
 module sn_rnd_scale
   import sn_pkg::*;
 #(
-    parameter int BUILT_LANES = LANES
+    parameter int BUILT_LANES = LANES,
+    parameter int ALPHA_DEPTH = L_MAX * 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,18 +57,47 @@ module sn_rnd_scale
   assign alpha_raddr = ALPHA_AW'({epi_in.beat.tags.layer, 3'd0} - epi_in.beat.tags.layer) +
       ALPHA_AW'(epi_in.beat.tags.matrix);
 
-  sn_ram_tp #(
-      .WIDTH(ALPHA_W),
-      .DEPTH(ALPHA_ENTRIES)
-  ) u_alpha (
-      .clk(clk),
-      .re(accept),
-      .raddr(alpha_raddr),
-      .rdata(alpha),
-      .we(alpha_we),
-      .waddr(alpha_waddr),
-      .wdata(tbl.data[ALPHA_W-1:0])
-  );
+  if (ALPHA_DEPTH < ALPHA_ENTRIES) begin : g_few_alpha
+    // Entries past ALPHA_DEPTH ignore writes and read as zero. We compare the
+    // whole read address, not its low bits, to keep the full address adder.
+    localparam int BUILT_AW = (ALPHA_DEPTH > 1) ? $clog2(ALPHA_DEPTH) : 1;
+    logic read_built_q;
+    logic [ALPHA_W-1:0] alpha_rdata;
+
+    always_ff @(posedge clk) begin
+      if (accept) begin
+        read_built_q <= (alpha_raddr < ALPHA_AW'(ALPHA_DEPTH));
+      end
+    end
+
+    sn_ram_tp #(
+        .WIDTH(ALPHA_W),
+        .DEPTH(ALPHA_DEPTH)
+    ) u_alpha (
+        .clk(clk),
+        .re(accept),
+        .raddr(BUILT_AW'(alpha_raddr)),
+        .rdata(alpha_rdata),
+        .we(alpha_we && (alpha_waddr < ALPHA_AW'(ALPHA_DEPTH))),
+        .waddr(BUILT_AW'(alpha_waddr)),
+        .wdata(tbl.data[ALPHA_W-1:0])
+    );
+
+    assign alpha = read_built_q ? alpha_rdata : '0;
+  end else begin : g_alpha
+    sn_ram_tp #(
+        .WIDTH(ALPHA_W),
+        .DEPTH(ALPHA_ENTRIES)
+    ) u_alpha (
+        .clk(clk),
+        .re(accept),
+        .raddr(alpha_raddr),
+        .rdata(alpha),
+        .we(alpha_we),
+        .waddr(alpha_waddr),
+        .wdata(tbl.data[ALPHA_W-1:0])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -65,10 +65,14 @@ SN_LAYOUT_dma = BUILT_WORDS 2
 SN_LAYOUT_wld = BUILT_SLOTS 2 BUILT_BANKS 1 TBL_DEPTH 8
 SN_LAYOUT_rope = BUILT_LANES 2
 
-# The vector divider of sn_rnd and the RMS scale of sn_nrm are laid out alone
-# as the units rnd_vdiv and nrm_scale, and their parents leave them out
-SN_LAYOUT_rnd = BUILT_LANES 1 DIVIDER 0
+# The vector divider and quantize stage of sn_rnd and the RMS scale of sn_nrm
+# are laid out alone as the units rnd_vdiv, rnd_quant and nrm_scale, and their
+# parents leave them out. rnd keeps 32 of its 84 alpha entries (both stages
+# with all entries came to 31,121 cells). rnd_quant builds two lanes so that
+# the head maximum keeps one real compare.
+SN_LAYOUT_rnd = BUILT_LANES 1 ALPHA_DEPTH 32 DIVIDER 0 QUANT 0
 SN_LAYOUT_rnd_vdiv = BUILT_LANES 1
+SN_LAYOUT_rnd_quant = BUILT_LANES 2
 # sn_nrm scans lanes 0 and 1, so that the sum of squares and the scan maximum
 # keep their first adder and compare, divides in lane 0 only and keeps one
 # entry per queue (two read tags). Two dividing lanes with the product queues
