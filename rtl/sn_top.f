@@ -60,6 +60,7 @@ rtl/att/sn_att_head.sv
 rtl/att/sn_att_weight.sv
 rtl/head/sn_head.sv
 rtl/head/sn_head_dot.sv
+rtl/head/sn_head_post.sv
 rtl/head/sn_head_fetch.sv
 rtl/head/sn_head_sample.sv
 rtl/head/sn_head_topk.sv

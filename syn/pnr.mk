@@ -1,7 +1,7 @@
 # Unit place and route on ASAP7, outside CI
 
 # Roughly smallest first
-PNR_UNITS := csr cmd nrm_scale rnd_vdiv rnd_quant dma wld rope head_sample spm_kv spm head nrm ffn rnd att tmx
+PNR_UNITS := csr cmd nrm_scale rnd_vdiv head_post rnd_quant dma wld rope head_sample spm_kv spm head nrm ffn rnd att tmx
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 2
 SN_SIZE ?= layout

@@ -7,12 +7,14 @@
 module sn_head
   import sn_pkg::*;
 #(
-    // Fewer code slices, MACs and embedding lanes, and the sampler left out,
-    // for the layout build only
-    parameter int H_CAP     = H_MAX,
-    parameter int DOT_MACS  = HEAD_MACS,
-    parameter int EMB_LANES = LANES,
-    parameter bit SAMPLER   = 1'b1
+    // Fewer code slices, MACs and embedding lanes, and the sampler and the
+    // row post-processing left out, for the layout build only
+    parameter int H_CAP       = H_MAX,
+    parameter int DOT_MACS    = HEAD_MACS,
+    parameter int EMB_LANES   = LANES,
+    parameter bit SAMPLER     = 1'b1,
+    parameter bit DOT_POST    = 1'b1,
+    parameter int SCALE_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -191,7 +193,9 @@ module sn_head
     end
   end
 
-  sn_head_fetch u_fetch (
+  sn_head_fetch #(
+      .SCALE_DEPTH(SCALE_DEPTH)
+  ) u_fetch (
       .clk(clk),
       .rst_n(rst_n),
       .clear(flush),
@@ -367,7 +371,8 @@ module sn_head
 
   sn_head_dot #(
       .SLICES(H_CAP),
-      .MACS  (DOT_MACS)
+      .MACS  (DOT_MACS),
+      .POST  (DOT_POST)
   ) u_dot (
       .clk(clk),
       .rst_n(rst_n),

@@ -4,9 +4,11 @@
 module sn_head_dot
   import sn_pkg::*;
 #(
-    // Fewer slices and MACs for the layout build only
+    // Fewer slices and MACs, and the post-processing left out, for the
+    // layout build only
     parameter  int SLICES   = H_MAX,
     parameter  int MACS     = HEAD_MACS,
+    parameter  bit POST     = 1'b1,
     localparam int SLICE_AW = $clog2(SLICES)
 ) (
     input logic clk,
@@ -36,15 +38,6 @@ module sn_head_dot
   localparam int PROD_W = 2 * CODE_W;
   localparam int QUAD_W = PROD_W + 2;
   localparam int BEAT_SUM_W = PROD_W + 4;
-  localparam int M_LOW_W = AMAX_W / 2;
-  localparam int AM_PART_W = HEAD_DOT_W + M_LOW_W + 1;
-  localparam int AM_W = DIV_NUM_W;
-  localparam int B_W = AM_W - 6;
-  localparam int G_LOW_W = GSCALE_W / 2;
-  localparam int BG_PART_W = B_W + G_LOW_W + 1;
-  localparam int HEAD_SHIFT = 24;
-  localparam int BG_W = LOGIT_W + HEAD_SHIFT - 1;
-  localparam int DIV_STAGES = DIV127_LATENCY;
 
   // Code store, even and odd halves of each slice
   logic [SLICE_W:0] beat_index;
@@ -195,84 +188,37 @@ module sn_head_dot
     end
   end
 
-  // Row post-processing flags, P1 to P8
-  localparam int POST_STAGES = 5 + DIV_STAGES;
-  logic [POST_STAGES-1:0] post_valid;
-  logic [POST_STAGES-1:0][GSCALE_W-1:0] post_g;
+  // Row post-processing, P1 to P8
+  if (POST) begin : g_post
+    sn_head_post u_post (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(clear),
+        .adv(adv),
+        .a_valid(a_valid),
+        .a_row(a_row),
+        .a_g(a_g),
+        .m(m),
+        .out_valid(out_valid),
+        .out_logit(out_logit)
+    );
+  end else begin : g_no_post
+    // The layout build lays the post-processing out alone as head_post. The
+    // row dot goes out as the logit instead, so that the MAC pipeline in
+    // front of it is not swept away as unused logic.
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        out_valid <= 1'b0;
+      end else if (adv) begin
+        out_valid <= a_valid;
+      end
+    end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      post_valid <= '0;
-    end else if (adv) begin
-      post_valid <= {post_valid[POST_STAGES-2:0], a_valid};
+    always_ff @(posedge clk) begin
+      if (adv) begin
+        out_logit <= LOGIT_W'(a_row);
+      end
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      post_g <= {post_g[POST_STAGES-2:0], a_g};
-    end
-  end
-
-  // P1 and P2: a m as two narrow products
-  logic signed [AM_PART_W-1:0] am_high;
-  logic signed [AM_PART_W-1:0] am_low;
-  logic signed [AM_W-1:0] am;
-
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      am_high <= a_row * $signed({1'b0, m[AMAX_W-1:M_LOW_W]});
-      am_low <= a_row * $signed({1'b0, m[M_LOW_W-1:0]});
-      am <= (AM_W'(am_high) <<< M_LOW_W) + AM_W'(am_low);
-    end
-  end
-
-  // P3 to P5: b = R(a m, 127)
-  logic signed [B_W-1:0] b_row;
-
-  sn_rnd_div127 #(
-      .IN_W (AM_W),
-      .OUT_W(B_W)
-  ) u_div127 (
-      .clk(clk),
-      .en (adv),
-      .num(am),
-      .quo(b_row)
-  );
-
-  // P6 and P7: b g as two narrow products, |b g| < 2^53
-  logic [GSCALE_W-1:0] g_row;
-  logic signed [BG_PART_W-1:0] bg_high;
-  logic signed [BG_PART_W-1:0] bg_low;
-  logic signed [BG_W-1:0] bg;
-
-  assign g_row = post_g[2+DIV_STAGES-1];
-
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      bg_high <= b_row * $signed({1'b0, g_row[GSCALE_W-1:G_LOW_W]});
-      bg_low <= b_row * $signed({1'b0, g_row[G_LOW_W-1:0]});
-      bg <= (BG_W'(bg_high) <<< G_LOW_W) + BG_W'(bg_low);
-    end
-  end
-
-  // P8: logit = R(b g, 2^24), int32 without saturation
-  logic signed [LOGIT_W-1:0] logit;
-
-  sn_rnd_pow2 #(
-      .IN_W (BG_W),
-      .SHIFT(HEAD_SHIFT)
-  ) u_pow2 (
-      .num(bg),
-      .quo(logit)
-  );
-
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      out_logit <= logit;
-    end
-  end
-
-  assign out_valid = post_valid[POST_STAGES-1];
 
 endmodule

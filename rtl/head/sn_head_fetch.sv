@@ -5,7 +5,9 @@
 module sn_head_fetch
   import sn_pkg::*;
 #(
-    localparam int E8_WORDS_W = 21
+    // A scale queue of one request chunk for the layout build only
+    parameter  int SCALE_DEPTH = 16,
+    localparam int E8_WORDS_W  = 21
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,7 +34,6 @@ module sn_head_fetch
   localparam int PAIR_AW = $clog2(LAND_PAIRS);
   localparam int ROOM_W = $clog2(LAND_BEATS + 1);
   localparam int E8_CHUNK_WORDS = 128;
-  localparam int SCALE_DEPTH = 16;
   localparam int SCALE_ROOM_W = $clog2(SCALE_DEPTH + 1);
   localparam int G_CHUNK_WORDS = 32;
   localparam int KIND_DEPTH = 16;

@@ -20,6 +20,7 @@ rtl/rnd/sn_rnd_div127.sv
 rtl/head/sn_head_fetch.sv
 rtl/head/sn_head_fetch_chk.sv
 rtl/head/sn_head_dot.sv
+rtl/head/sn_head_post.sv
 rtl/head/sn_head_topk.sv
 rtl/head/sn_head_sample.sv
 rtl/head/sn_head_sample_chk.sv
