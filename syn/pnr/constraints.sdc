@@ -29,7 +29,8 @@ set budgets {
 # nrm_scale is laid out alone, but inside sn_nrm its in_sum and in_valid come
 # straight from flops of sn_nrm_sumsq, which feed its digit multipliers in the
 # same cycle. Those two inputs get the delay of a flop output, not half the
-# period.
+# period. head_post is the same case: its a_row, a_g and a_valid are flops of
+# sn_head_dot and its m a flop of sn_head, and a_row feeds the a m multiply.
 proc port_group { name } {
   if { [regexp {^(psel|penable|pwrite|paddr|pwdata|pstrb|pprot|prdata|pready|pslverr)(\[|$)} $name] } {
     return apb
@@ -41,6 +42,9 @@ proc port_group { name } {
     return reset
   }
   if { $::env(DESIGN_NAME) eq "sn_nrm_scale" && [regexp {^in_(sum|valid)(\[|$)} $name] } {
+    return flop
+  }
+  if { $::env(DESIGN_NAME) eq "sn_head_post" && [regexp {^(a_row|a_g|a_valid|m)(\[|$)} $name] } {
     return flop
   }
   return unit
