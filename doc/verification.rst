@@ -1184,16 +1184,27 @@ rows or heads. With ``SN_SIZE=layout``, the default of ``make pnr``,
 lanes that are not built drive zero on the unit's outputs and ignore their
 inputs, so synthesis removes their logic, while the ports keep their full width
 and each built lane keeps every pipeline stage and adder width of the product.
-Four blocks are laid out alone and left out of their parent: the sampler of
-``sn_head`` (``head_sample``, ``SAMPLER 0``), the K/V bank of ``sn_spm`` with
-the F slot maxima (``spm_kv``, ``KV_BANK 0``), the vector divider of ``sn_rnd``
-(``rnd_vdiv``, ``DIVIDER 0``) and the RMS scale of ``sn_nrm`` (``nrm_scale``,
+Six blocks are laid out alone and left out of their parent: the sampler of
+``sn_head`` (``head_sample``, ``SAMPLER 0``), the row post-processing of the
+head dot (``head_post``, ``DOT_POST 0``), the K/V bank of ``sn_spm`` with the F
+slot maxima (``spm_kv``, ``KV_BANK 0``), the vector divider of ``sn_rnd``
+(``rnd_vdiv``, ``DIVIDER 0``), the quantize stage of ``sn_rnd``
+(``rnd_quant``, ``QUANT 0``) and the RMS scale of ``sn_nrm`` (``nrm_scale``,
 ``SCALE 0``). In their place ``spm`` ties the K/V read data and maxima to zero
-and holds the bank's room high, ``sn_rnd`` drives zero on the divider ports,
-and ``sn_nrm`` passes its row sum to the root as it is. ``in_sum`` and
-``in_valid`` of ``nrm_scale`` get the delay of a flop output in the unit SDC
-instead of half the cycle, because in ``sn_nrm`` they come straight from flops
-and the sum feeds the digit multipliers in the same cycle.
+and holds the bank's room high, ``sn_rnd`` drives zero on the divider and
+quantize ports, ``sn_nrm`` passes its row sum to the root as it is, and the
+head dot passes its row dot a, sign-extended, to its logit register, so that
+the MAC pipeline in front of it stays. Inside their parents the inputs
+``in_sum`` and ``in_valid`` of ``nrm_scale`` and ``a_row``, ``a_g``,
+``a_valid`` and ``m`` of ``head_post`` come straight from flops, so the unit
+SDC gives them the delay of a flop output instead of half the cycle.
+
+The move of the row post-processing from ``sn_head_dot`` into its own module
+``sn_head_post`` changed no logic. A Yosys equivalence run (``equiv_make``,
+``equiv_simple`` and ``equiv_induct`` after flattening, with the RAMs as
+matched black boxes) proved all 2,132 compared signals of ``sn_head_dot``
+before and after the move equal at the product parameters. The run is not part
+of ``make formal``.
 
 The sizes below are the flow's synthesis statistics at the layout sizes, on
 this tree.
@@ -1207,13 +1218,17 @@ dma          ``BUILT_WORDS 2``                                             30,79
 wld          ``BUILT_SLOTS 2 BUILT_BANKS 1 TBL_DEPTH 8``                   19,055  2,705  2
 tmx          ``BUILT_ROWS 1``                                              24,621  3,705  4
 att          ``BUILT_HEADS 1 BUILT_LANES 4``                               27,438  2,041  2
-ffn          ``COPIES 1``                                                  28,964  3,795  1
-head         ``H_CAP 2 DOT_MACS 8 EMB_LANES 1 SAMPLER 0``                  35,256  4,349  2
+ffn          ``COPIES 1 LOW_LANES 0``                                      17,444  2,488  1
+head         ``H_CAP 2 DOT_MACS 4 EMB_LANES 1 SAMPLER 0 DOT_POST 0``       15,972  2,566  2
+             ``SCALE_DEPTH 8``
 head_sample  None                                                          27,519  3,265  1
+head_post    None                                                          10,973  522    0
 rope         ``BUILT_LANES 2``                                             20,403  2,581  2
-rnd          ``BUILT_LANES 1 DIVIDER 0``                                   31,121  5,031  0
+rnd          ``BUILT_LANES 1 ALPHA_DEPTH 32 DIVIDER 0 QUANT 0``            15,657  1,864  0
 rnd_vdiv     ``BUILT_LANES 1``                                             13,250  1,708  0
-nrm          ``BUILT_LANES 2 SCALE 0``                                     28,068  4,337  1
+rnd_quant    ``BUILT_LANES 2``                                             15,946  2,903  0
+nrm          ``BUILT_LANES 2 DIVIDE_LANES 1 SCALE 0 DIV_DEPTH 1``          16,516  2,449  1
+             ``TAG_DEPTH 2 CTX_DEPTH 1 OUT_DEPTH 1``
 nrm_scale    None                                                          14,187  718    0
 spm          ``C_CAP 16 KV_LANES 32 VEC_LANES 1 SLICE_BANKS 1 KV_BANK 0``  23,107  3,675  7
              ``AMAX_SLOTS 16``
@@ -1228,19 +1243,35 @@ landing queue holds 8 beats instead of 16, so table reads go out one chunk at a
 time. ``sn_tmx`` builds one of its 64 tile rows, a dot row of 32 columns with
 its whole adder tree and one accumulator row, with the accumulator RAM word
 padded past the 4,096-bit line so that the accumulators stay on macros. Its
-shared part alone is about 18,700 cells, and two rows came to 30,165. ``sn_ffn`` keeps lanes 0 and 4 on one SIGMOID
-copy, so both table read stages are laid out. ``sn_rope`` keeps lanes 0 and 1
-of the eight lanes of a beat, each with its table read, both products, the add
-or subtract and the round and clamp, and its cos and sin macros are still
-written eight entries wide. ``sn_spm`` keeps 16 rows, one of the eight vector
-lanes, 32 of the 128 codes of a K/V line, one of the four banks of a code slice
-and the maxima of 16 of the 64 code slots (a block has at most as many rows as
-the context), and ``sn_nrm`` keeps two lanes so that its sum of
-squares keeps a real adder. ``sn_att`` keeps one head with 4 of its 32 lanes,
-the fewest with which each of the eight first-level adders of the score sum
-still adds four different products (lane 5 takes the product of lane 1). Two
-heads of two lanes came to 29,846 cells, and one head of nine lanes, the fewest
-that keep eight different second-level sums, to 54,635 cells.
+shared part alone is about 18,700 cells, and two rows came to 30,165.
+
+``sn_ffn`` keeps lane 4 alone on one SIGMOID copy. Lane 4 reads the table in
+stage 3 and forms its weight straight from the macro output, with both
+multipliers, every rounding and saturation and all its queues. The stage 2 read
+of lane 0 (macro to ``entry_q4``) is a shorter path from the same macro output
+and is not laid out, and lanes 0 and 4 together came to 28,964 cells.
+``sn_head`` keeps 4 of the 16 MACs of a beat, so one first-level adder still
+adds four different products, and a scale queue of 8 beats, one request chunk.
+With 8 MACs it came to 20,055 cells. ``sn_rope`` keeps lanes 0 and 1 of the
+eight lanes of a beat, each with its table read, both products, the add or
+subtract and the round and clamp, and its cos and sin macros are still written
+eight entries wide.
+
+``sn_rnd`` keeps one scale lane and 32 of its 84 alpha entries. Entries past
+them ignore writes and read as zero, and the whole read address is still
+compared, so its adder keeps every bit. ``rnd_quant`` keeps lanes 0 and 1, so
+one compare of the head maximum's first level stays. ``sn_nrm`` scans lanes 0
+and 1, so its sum of squares keeps a real adder and the scan maximum a real
+compare, but divides in lane 0 only, and its queues hold one entry (two read
+tags). Two dividing lanes with the product queues came to 28,068 cells.
+``sn_spm`` keeps 16 rows, one of the eight vector lanes, 32 of the 128 codes of
+a K/V line, one of the four banks of a code slice and the maxima of 16 of the 64
+code slots (a block has at most as many rows as the context). ``sn_att`` keeps
+one head with 4 of its 32 lanes, the fewest with which each of the eight
+first-level adders of the score sum still adds four different products (lane 5
+takes the product of lane 1). Two heads of two lanes came to 29,846 cells, and
+one head of nine lanes, the fewest that keep eight different second-level sums,
+to 54,635 cells.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1451,20 +1482,29 @@ Layout sizes
 
 The layout builds are not the product in every path (Unit layout, Reduced
 sizes). Where lanes meet in a tree, the stages stay but the nodes fed only by
-removed lanes fold away: the sum of squares and maxima of ``sn_nrm``, the head
-maximum of ``sn_rnd_quant`` and the second adder level of the head dot with 8
-of its 16 MACs. The second adder level of the ``sn_att`` score sum folds into a
-shift, because its eight inputs are equal. The wide selects shrink with the
-lanes, namely the 64:1 drain mux of ``sn_tmx``, the 16:1 select in front of the
-divider numerator of ``sn_att`` and the word shift of the ``sn_dma`` realigner.
-In the nrm layout the root takes the unscaled row sum, so it keeps its stages
-and widths but not its data. The four blocks laid out apart from their parents
-leave no layout that holds a whole path across such a cut. No simulation runs
-with a layout parameter below its product value, and the bound checkers are
-written for the product sizes (``sn_wld_tbl_chk`` takes the table queue as 16
-beats deep), so they would not hold at a layout size. The flag that selects
-the built maxima in the ``AMAX_SLOTS`` branch of ``sn_spm_code`` has no reset,
-like the RAM data it qualifies.
+removed lanes fold away: the sum of squares and maxima of ``sn_nrm`` (its H
+maximum keeps no compare), the head maximum of ``sn_rnd_quant`` past its first
+level and the second adder level of the head dot with 4 of its 16 MACs. The
+second adder level of the ``sn_att`` score sum folds into a shift, because its
+eight inputs are equal. The wide selects shrink with the lanes or entries,
+namely the 64:1 drain mux of ``sn_tmx``, the 16:1 select in front of the
+divider numerator of ``sn_att``, the word shift of the ``sn_dma`` realigner,
+the 84:1 alpha read of ``sn_rnd`` (32:1) and the queue reads of ``sn_nrm``,
+which fold away at one entry. The ffn layout has no stage 2 table read. In the
+nrm layout the root takes the unscaled row sum, so it keeps its stages and
+widths but not its data, and in the head layout the logit register takes the
+row dot. The six blocks laid out apart from their parents leave no layout that
+holds a whole path across such a cut.
+
+No make target simulates a layout parameter below its product value, and the
+bound checkers are written for the product sizes (``sn_wld_tbl_chk`` takes the
+table queue as 16 beats deep), so they would not hold at every layout size. By
+hand, the ffn unit testbench, which takes ``COPIES`` and ``LOW_LANES`` as
+parameters and expects zero on the lanes left out, passed at the layout size,
+and a copy of the nrm unit testbench passed with the layout queue depths and
+all eight lanes. The flag that selects the built maxima in the ``AMAX_SLOTS``
+branch of ``sn_spm_code`` has no reset, like the RAM data it qualifies, and so
+has the flag that selects the built alpha entries of ``sn_rnd_scale``.
 
 Cut build not synthesized again
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
