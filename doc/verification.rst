@@ -364,7 +364,7 @@ Soak case                  ``soak_s1_012`` with a logit bit, ``busy_cycles`` or 
 Tests by feature
 ----------------
 
-The top-level list holds 416 tests, grouped below by the feature they aim at,
+The top-level list holds 418 tests, grouped below by the feature they aim at,
 although every test also runs the scoreboard, strobe, K/V and bus checks
 above. A trailing ``*`` stands for a family of names.
 
@@ -387,7 +387,8 @@ Descriptor checks           ``bad_mode`` to ``bad_unused_bits`` (nine), ``audit_
 Descriptor limits accepted  ``audit_min_shape``, ``audit_pn_max``, ``audit_score_p2``, ``audit_score_n_ignored``, and the largest limits in
                             small shapes: ``audit_l12_f1376_kv``, ``audit_v8192_*``, ``audit_c256_*``, ``audit_score_c256``
 BAD_TOKEN and BAD_TRIT      ``bad_token``, ``bad_trit``, ``bad_trit_l1_q``, ``bad_trit_last``, ``audit_score_bad_*``,
-                            ``audit_score_last_target``, ``audit_gen_unread_token``, ``audit_bad_token_*``, ``audit_bad_trit_*``
+                            ``audit_score_last_target``, ``audit_gen_unread_token``, ``audit_bad_token_*``, ``audit_bad_trit_*``,
+                            ``score_bad_token_write_bp``
 EOS before N tokens         ``audit_eos_greedy``, ``audit_eos_greedy_kv``, ``audit_eos_sampled``
 Image at a page edge        ``image_edge_h1``, ``image_edge_h3`` (DECERR just above the image)
 Bus errors                  ``axi_slverr_*``, ``axi_decerr_*``, ``ring_desc_*``, ``ring_status_slverr``, each followed by a job that must
@@ -400,7 +401,7 @@ Image and addresses         ``audit_junk_*``, ``audit_high_addresses_*``, ``audi
 Reset                       ``reset_early``, ``reset_write``, ``reset_mid``, ``reset_mid_score``, ``reset_mid_sampled``,
                             ``reset_att_spill_*``, ``reset_kv_*``, ``audit_reset_*``
 Interrupts and counters     ``irq_race_done``, ``irq_race_error``, ``err_log_race``, ``cnt_*``, ``audit_cnt_cycles``, ``axi_reads_16``,
-                            ``*_cycles``
+                            ``*_cycles``, ``counter_bad_descriptor``
 Aborts                      ``abort_*``, ``audit_abort_*``
 Requests that meet          ``meet_*``
 Deep narrow jobs            ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128``, ``soak_s2_198``
@@ -1049,7 +1050,13 @@ tree's, and seed 2 with this tree's wait, reaching 0.52 of it at most. Four
 seed 2 tests are deep narrow jobs (10 to 12 layers, one or two heads) that
 spend their time mostly in the per-layer terms of the wait, and they are in
 the top-level list as ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128`` and
-``soak_s2_198``.
+``soak_s2_198``. Seeds 11, 12 and 13 ran 450, 450 and 300 tests with
+``JOBS=2``, and all 1,200 passed. They ran on RTL that differs from this
+tree's only in the layout-only parameters of ffn, nrm, rnd and head and in the
+move of the head post-processing into ``sn_head_post`` (Reduced sizes). They held 1,430 jobs,
+every one ending OK in the model, and covered every H and L with P up to
+63,203. 255 ran on the cut build, 415 set ``KV_EN``, 150 were rings and 73
+reset the engine, and the slowest reached 0.50 of its interrupt wait.
 
 Continuous integration
 ----------------------
@@ -1594,7 +1601,8 @@ testbench cannot write memory during a run, so a descriptor changed in mid-job
 or a token read back is not shown. Two jobs never share a K/V buffer.
 ``meet_abort_at_end`` enables ``DONE`` rather than ``ERROR``, so the ``irq``
 rule of the abort check does not apply to it, and ``meet_chain`` runs without
-the checks that need ``results.txt``.
+the checks that need ``results.txt``. No test runs a job whose buffers overlap
+another's, since the model's memory refuses overlapping regions.
 
 Counter checks
 ~~~~~~~~~~~~~~
@@ -1605,7 +1613,10 @@ are only checked against ranges. The 80 sweeps of ``abort_flush``,
 ``abort_fetch`` and ``abort_att_spill`` and the two ``meet_abort`` tests do
 not check ``BUSY`` and the counters to the cycle. A failed status write on a
 job that otherwise ends OK is tested only on job 0 of two, never on the last
-job of a ring or on a faulting job with the counters checked. ``score_p65535``
+job of a ring or on a faulting job with the counters checked. Of the failed
+jobs, only a BAD_DESCRIPTOR job has its ``CNT_BUSY`` checked
+(``counter_bad_descriptor``, which adds nothing), and the model gives no
+``CNT_BUSY`` bound for a job ending with BAD_TOKEN, BAD_TRIT or a bus error. ``score_p65535``
 reaches neither the last window nor a row index above 7, because scoring all
 65,534 rows would take millions of cycles.
 
@@ -1664,6 +1675,22 @@ address and would misfire if two jobs shared a K/V buffer, which no test does.
 The padding after the maxima is never checked. No test checks that a K/V write
 never overlaps a read still in flight, because the specification gives no rule
 for it.
+
+Model rules stricter than the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Beyond the K/V spill rules above, the model fixes two outcomes that the
+interface specification leaves open. After a BAD_TOKEN in scoring window 2 or
+later, it counts every row of the earlier windows in SCORED, where the Faults
+section lets a write still queued at the fault be dropped.
+``score_bad_token_write_bp`` runs that case with slow write responses, and this
+engine keeps the exact count. Among several trit code 3 rows the model reports
+the first in fetch order (k, v, q, o, gate, up, down), and it reports BAD_TOKEN
+before BAD_TRIT, where the specification says only "first detected". Every
+test plants a single fault, so the second rule decides no result today.
+``tb_axi_chk`` accepts write data in the same cycle as an ``awvalid`` that has
+not yet been accepted, which reads "issued" in the AXI4 behaviour section of the interface
+specification as the address being driven, not as its handshake.
 
 Spill and F store at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
