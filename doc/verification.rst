@@ -1360,9 +1360,8 @@ answers APB without wait states, so ``prdata`` and ``pslverr`` are decoded from
 the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
 ``sn_cmd``. These pairs are listed with the time left between the APB and unit
 budgets (888 ps and 444 ps). Every other unit boundary is registered. On this
-tree the check passed for head_sample, nrm, ffn, wld, rope, head, rnd, att,
-tmx and spm, with no pair, the wld, rope, tmx and spm runs at their present
-sizes.
+tree the check passed for every unit of the table below, with no pair, each
+at its present size.
 
 Netlist X check
 ~~~~~~~~~~~~~~~
@@ -1373,24 +1372,30 @@ reset for 8 cycles and then checks for 32 cycles that every control output (a
 name ending in valid, ready, last, err, done, flush and the like) is known. The
 RTL gates flags from queues or registers without reset with their valid, so
 that no unknown value leaves a unit. The runs of this tree used the unit's own
-synth step on 2 cores, and the times include synthesis. csr, cmd, dma,
-rnd_vdiv and nrm_scale passed on earlier commits and were not run again on this
-tree.
+synth step on 2 cores, and the times include synthesis except for head_post,
+whose synthesis was already there. csr, cmd, dma, rnd_vdiv and nrm_scale passed
+on earlier commits and were not run again on this tree.
 
-===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
-Unit         Cells   Outputs checked  Time   Result  Unit    Cells   Outputs checked  Time   Result
-===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
-spm          23,107  25               --     Pass    wld     19,055  7                --     Pass
-spm_kv       20,895  1                155 s  Pass    tmx     24,621  6                --     Pass
-head_sample  27,519  1                174 s  Pass    att     27,438  8                216 s  Pass
-nrm          28,068  9                268 s  Pass    head    35,256  8                181 s  Pass
-ffn          28,964  4                224 s  Pass    rope    20,403  2                --     Pass
-rnd          31,121  12               119 s  Pass
-===========  ======  ===============  =====  ======  ======  ======  ===============  =====  ======
+===========  ======  ===============  =====  ======
+Unit         Cells   Outputs checked  Time   Result
+===========  ======  ===============  =====  ======
+spm          23,107  25               --     Pass
+spm_kv       20,895  1                155 s  Pass
+head_sample  27,519  1                174 s  Pass
+nrm          16,516  9                61 s   Pass
+ffn          17,444  4                50 s   Pass
+rnd          15,657  12               49 s   Pass
+rnd_quant    15,946  4                39 s   Pass
+head         15,972  8                43 s   Pass
+head_post    10,973  1                8 s    Pass
+wld          19,055  7                --     Pass
+tmx          24,621  6                --     Pass
+att          27,438  8                216 s  Pass
+rope         20,403  2                --     Pass
+===========  ======  ===============  =====  ======
 
-Every run peaked at 0.4 GB but spm_kv, which peaked at 0.3 GB. The spm, wld, tmx
-and rope runs at their present sizes ran beside the layouts, and their times
-were not recorded.
+Every run peaked at 0.4 GB or less. The spm, wld, tmx and rope runs ran beside
+the layouts, and their times were not recorded.
 
 Synthesized units in the top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
