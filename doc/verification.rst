@@ -1284,63 +1284,66 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Slack is in ps after detailed route at the 2,220 ps clock, and DRC counts the
-router's violations. Each layout ran alone, but beside other checks on the same
-machine, so the wall times are long. The csr, cmd and dma runs were made on
-earlier commits whose RTL of those units is the same as this tree's, and the
-others on this tree's RTL of the unit. head_sample and att run at a core
-utilization of 20%, because their exponent table is a 2,048 by 39 macro,
-166.6 um tall, which does not fit the 133 um core that 40% gives.
+router's violations. Every piece of the table passes, with every net routed and
+a tap in every row. The csr, cmd and dma runs were made on earlier commits
+whose RTL of those units is the same as this tree's, and the others on this
+tree's RTL of the unit. Peak memory is the largest resident size of the run
+(``/usr/bin/time``), and the runs used three route threads but head_post, which
+used two. Each run shared the machine with other checks, and the last eight
+ran two or three at a time. head_sample and att run at a core utilization of
+20%, because their exponent table is a 2,048 by 39 macro, 166.6 um tall, which
+does not fit the 133 um core that 40% gives.
 
-===========  ===========  ======  ========  =======  ===========  ===========  =====  ===========  ===========
-Unit         Size laid    Cells   WC setup  WC hold  BC setup     BC hold      DRC    Wall time    Peak memory
-             out
-===========  ===========  ======  ========  =======  ===========  ===========  =====  ===========  ===========
-csr          Cut build    2,462   +123.2    +22.5    +296.5       +17.5        0      Not          Not
-                                                                                      recorded     recorded
-cmd          Cut build    16,107  +214.0    +27.5    +687.9       +40.0        0      Not          Not
-                                                                                      recorded     recorded
-dma          2 of 4 data  31,791  +265.4    +56.9    +560.7       +42.1        0      2 h 25 min   11 GB
-             words
-nrm_scale    RMS scale    14,043  +399.4    +39.0    +959.4       +23.4        0      28 min       Not
-             of nrm                                                                                recorded
-rnd_vdiv     Divider of   13,171  +241.3    +24.0    +709.5       +25.5        0      33 min       Not
-             rnd, 1 of 8                                                                           recorded
-             lanes
-att          1 of 4       30,914  +115.7    +58.8    +442.9       +6.5         0      1 h 23 min   13.6 GB
-             heads, 4 of
-             32 lanes
-head_sample  Sampler of   27,598  +69.6     +25.5    +652.0       +40.6        0      1 h 50 min   12.8 GB
-             head
-spm_kv       K/V bank of  23,764  +51.1     +102.3   +444.9       +31.4        0      2 h 14 min   8.9 GB
-             spm, C 16,
-             32 of 128
-             codes
-wld          2 of 8       23,022  +191.7    +62.0    +621.0       +16.8        0      1 h 43 min   9.0 GB
-             slots, 1 of
-             4 banks
-rope         2 of 8       22,189  +216.3    +63.3    +653.3       +14.2        0      1 h 14 min   8.7 GB
-             lanes
-tmx          1 of 64      24,621  +85.5     Met      Not reached  Not reached  3,242  Killed       8.7 GB
-             tile rows
-===========  ===========  ======  ========  =======  ===========  ===========  =====  ===========  ===========
+===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
+Unit         Size laid out                                 Cells   WC setup  WC hold  BC setup  BC hold  DRC  Wall time     Peak memory
+===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
+csr          Cut build                                     2,462   +123.2    +22.5    +296.5    +17.5    0    Not recorded  Not recorded
+cmd          Cut build                                     16,107  +214.0    +27.5    +687.9    +40.0    0    Not recorded  Not recorded
+dma          2 of 4 data words                             31,791  +265.4    +56.9    +560.7    +42.1    0    2 h 25 min    11 GB
+nrm_scale    RMS scale of nrm                              14,043  +399.4    +39.0    +959.4    +23.4    0    28 min        Not recorded
+rnd_vdiv     Divider of rnd, 1 of 8 lanes                  13,171  +241.3    +24.0    +709.5    +25.5    0    33 min        Not recorded
+att          1 of 4 heads, 4 of 32 lanes                   30,914  +115.7    +58.8    +442.9    +6.5     0    1 h 23 min    13.6 GB
+head_sample  Sampler of head                               27,598  +69.6     +25.5    +652.0    +40.6    0    1 h 50 min    12.8 GB
+spm_kv       K/V bank of spm, C 16, 32 of 128 codes        23,764  +51.1     +102.3   +444.9    +31.4    0    2 h 14 min    8.9 GB
+wld          2 of 8 slots, 1 of 4 banks                    23,022  +191.7    +62.0    +621.0    +16.8    0    1 h 43 min    9.0 GB
+rope         2 of 8 lanes                                  22,189  +216.3    +63.3    +653.3    +14.2    0    1 h 14 min    8.7 GB
+spm          C 16, 1 of 8 vector lanes, no K/V bank        27,674  +109.9    +63.3    +608.9    +21.4    0    1 h 8 min     11.7 GB
+ffn          Lane 4 of 8                                   17,261  +155.3    +12.3    +636.9    +16.9    0    40 min        7.0 GB
+nrm          Scan lanes 0 and 1, divide lane 0             17,420  +473.9    +45.8    +850.8    +8.8     0    26 min        7.1 GB
+head         4 of 16 MACs, no sampler, no post-processing  18,690  +79.6     +61.0    +644.0    +2.3     0    33 min        8.0 GB
+head_post    Row post-processing of head                   10,629  +700.9    +45.4    +932.8    +15.7    0    16 min        3.6 GB
+rnd          1 of 8 scale lanes, 32 alpha entries          15,464  +235.9    +31.9    +684.2    +20.0    0    20 min        5.3 GB
+rnd_quant    Quantize stage of rnd, 2 of 8 lanes           15,506  +146.4    +28.1    +618.3    +25.1    0    19 min        6.3 GB
+tmx          1 of 64 tile rows                             27,101  +134.2    +49.8    +626.2    +13.7    0    37 min        9.6 GB
+===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
 
 The att time runs from global route and the head_sample time from clock tree
-synthesis, where a stopped run was resumed, spm_kv ran on four cores, and wld
-and rope on three, side by side. rope passes with a hold margin of 30 ps in
-the flow's hold repair (``HOLD_SLACK_MARGIN_rope``). Without it, the first
-rope run met every check but BC hold, where 120 paths from the cos and sin
-collect flops into the table macros ended at -14.6 ps, because the fakeram
-libraries give the same 50 ps hold time at BC as at WC. tmx does not
-pass. Its row gives the run at one tile row, with its cell count from
-synthesis and its slack after global route. Its detailed route was killed by
-the out-of-memory handler at 80% of the first iteration with 3,242 router
-violations left, when a second route, a netlist build and a synthesis filled
-the machine. At three tile rows the detailed route had been killed the same way
-at 14.4 GB in its second iteration with 1,125 violations left. The att
-check lists two paths from ``rst_n`` to ``op.ready`` and to ``vdiv.rsp_ready``,
-which hold those readies low in reset, and they meet the budget of the unit SDC
-by 190.7 ps or more. ``make pnr-ports`` leaves ``rst_n`` out, so it does not
-list them.
+synthesis, where a stopped run was resumed, and spm_kv ran on four cores. Cells
+count the standard cells after routing, with the hold buffers that repair
+added.
+
+rope and spm are repaired with a hold margin of 30 ps (``HOLD_SLACK_MARGIN``
+in ``syn/pnr/config.mk``). The fakeram libraries give the same 50 ps hold time
+at BC as at WC, and without the margin the first rope run met every check but
+BC hold, where 120 paths from the cos and sin collect flops into the table
+macros ended at -14.6 ps. In spm the clock reaches the flops 275 ps (BC) to
+372 ps (WC) after the clock port, so after clock tree synthesis about 1,230
+paths from input ports, whose SDC delay is taken from the port clock, failed
+hold by up to 232 ps. The first spm run, with the margin in clock tree
+synthesis as well, stopped there when repair reached its cap of new buffers
+(20% of the instances). The second run repairs without a margin in clock tree
+synthesis and with 30 ps from global route on, with a cap of 40%
+(``syn/pnr/repair_cts.tcl`` and ``syn/pnr/repair.tcl``). Clock tree synthesis
+then added 4,679 hold buffers and global route two. The SDC and the check are
+the same for every unit.
+
+tmx passed on its third run. The two earlier runs, at three tile rows and at
+one, were killed for memory in detailed route (at 14.4 GB and 8.7 GB) while
+other large jobs filled the machine, and the third, at one tile row, ran beside
+one smaller layout and a netlist build. The att check lists two paths from
+``rst_n`` to ``op.ready`` and to ``vdiv.rsp_ready``, which hold those readies
+low in reset, and they meet the budget of the unit SDC by 190.7 ps or more.
+``make pnr-ports`` leaves ``rst_n`` out, so it does not list them.
 
 Netlist checks
 --------------
@@ -1472,22 +1475,21 @@ Each subsection gives a limit of the checks above and what covers it instead.
 Clock after layout
 ~~~~~~~~~~~~~~~~~~
 
-The 450 MHz figure of the whole engine holds after synthesis only, with
-+192.3 ps at the WC corner (Synthesis). After layout only the units that pass
-``make pnr`` are timed, each alone at its layout size with half the cycle at
-its interface ports. No layout of the whole engine was run.
+The 450 MHz figure of the whole engine holds after synthesis, with +192.3 ps
+at the WC corner (Synthesis). After layout every unit is timed, but each alone
+at its layout size with half the cycle at its interface ports, or the delay of
+a flop output where a split block's input comes straight from a flop. No
+layout of the whole engine was run, so paths across unit boundaries and the
+clock tree of the whole engine are timed only after synthesis.
 
 Place and route
 ~~~~~~~~~~~~~~~
 
-``make pnr`` passes for csr, cmd, dma, nrm_scale, rnd_vdiv, spm_kv, head_sample,
-att, wld and rope. tmx missed twice, both times killed for memory in detailed route,
-and its best figure is +85.5 ps of WC setup after global route at one tile
-row. ffn, head, rnd, nrm and spm pass the port and X checks but have no
-layout. spm comes to 23,107 cells at its present size, and ffn, rnd and nrm
-(28,964, 31,121 and 28,068 cells) have no layout-only parameter left that
-brings them near 20,000. A layout of about 20,000 cells peaks near 9 GB with three
-route threads, so two run side by side only when nothing else large runs.
+``make pnr`` passes for all 18 pieces of the unit list. The six blocks laid
+out apart from their parents and the reduced sizes leave paths that no layout
+holds (Layout sizes). A layout of about 20,000 to 28,000 cells peaks at 7 to
+12 GB with three route threads, so two run side by side only when nothing else
+large runs.
 
 Layout sizes
 ~~~~~~~~~~~~
