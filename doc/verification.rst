@@ -1183,8 +1183,9 @@ therefore makes every unit synthesize again.
 Reduced sizes
 ~~~~~~~~~~~~~
 
-A unit past about 40,000 cells in the cut build is laid out with fewer lanes,
-rows or heads. With ``SN_SIZE=layout``, the default of ``make pnr``,
+A unit past about 20,000 cells in the cut build is laid out with fewer lanes,
+rows, heads or entries, so that a detailed route peaks well under the memory
+of the machine. With ``SN_SIZE=layout``, the default of ``make pnr``,
 ``make pnr-ports`` and ``make pnr-xcheck``, the flow adds the parameters under
 "Layout-only sizes" in ``syn/pnr/config.mk`` to those of the cut build, and
 ``SN_SIZE=cut`` leaves them out. Each parameter defaults to the product. The
@@ -1442,8 +1443,9 @@ process. Nothing is optimized across a kept boundary, so the att netlist counts
 The csr, spm and att netlists were synthesized from this tree's RTL of the
 unit, the spm netlist with ``sn_spm_arb`` inside it. The cmd, dma, nrm, rope,
 rnd, wld and ffn netlists come from earlier commits whose RTL of that unit is
-the same as this tree's, except that ``sn_wld`` has since gained layout-only
-parameters whose defaults leave its logic as it was.
+the same as this tree's, except that ``sn_wld``, ``sn_ffn``, ``sn_nrm`` and
+``sn_rnd`` have since gained layout-only parameters whose defaults leave their
+logic as it was.
 Times are wall times on a loaded machine. Synthesis is the stock synth step
 with 2 cores, and the build, compiled at ``-O0`` (``GATE_VFLAGS``), is
 Verilator's own time for the whole top, most of it in Verilator's own

@@ -96,16 +96,17 @@ their logs in `build/ci`, and fails when any stage fails.
 | Mutants | every row killed or proved equivalent, at most two waived | 29 killed, 1 equivalent, 1 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 29 minutes, 193 minutes | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on RTL that differs only in layout-only parameters | `make synth` |
-| Unit layout at WC and BC | no DRC, no negative slack | 10 of 16 pieces pass, tmx missed twice, 5 not yet laid out | `make pnr` |
+| Unit layout at WC and BC | no DRC, no negative slack | 18 of 18 pieces pass | `make pnr` |
 
 The decode figure is the difference between a job of one step and one of two
 steps with the same cached prefill, so it holds the second step alone.
 
 ## Place and route
 
-`make pnr` lays each unit out alone on ASAP7 at 2,220 ps, and a unit past
-about 40,000 cells at the reduced size that `syn/pnr/config.mk` gives it.
-Slack is in ps after detailed route.
+`make pnr` lays each unit out alone on ASAP7 at 2,220 ps, a unit past about
+20,000 cells at the reduced size that `syn/pnr/config.mk` gives it, and six
+blocks apart from their parents. Slack is in ps after detailed route, and
+every net is routed with a tap in every row.
 
 | Unit | Size laid out | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -118,13 +119,15 @@ Slack is in ps after detailed route.
 | head_sample | the sampler of head, whole, 20% utilization | 27,598 | +69.6 | +25.5 | +652.0 | +40.6 | 0 | `make pnr UNIT=head_sample` |
 | spm_kv | the K/V bank of spm, C 16, 32 of 128 codes of a line | 23,764 | +51.1 | +102.3 | +444.9 | +31.4 | 0 | `make pnr UNIT=spm_kv` |
 | wld | 2 of 8 slots of a panel line, 1 of 4 line banks, 8-beat table queue | 23,022 | +191.7 | +62.0 | +621.0 | +16.8 | 0 | `make pnr UNIT=wld` |
-| ffn | one SIGMOID copy | not yet laid out | | | | | | `make pnr UNIT=ffn` |
-| head | H 2, 8 of 16 dot MACs, one embedding lane, no sampler | not yet laid out | | | | | | `make pnr UNIT=head` |
 | rope | 2 of 8 lanes, 30 ps hold repair margin | 22,189 | +216.3 | +63.3 | +653.3 | +14.2 | 0 | `make pnr UNIT=rope` |
-| rnd | 1 of 8 lanes, no divider | not yet laid out | | | | | | `make pnr UNIT=rnd` |
-| nrm | 2 of 8 lanes, no scale | not yet laid out | | | | | | `make pnr UNIT=nrm` |
-| spm | C 16, one vector lane, no K/V bank, maxima of 16 slots | not yet laid out | | | | | | `make pnr UNIT=spm` |
-| tmx | 1 of 64 tile rows | miss: detailed route killed for memory | +85.5 after global route | | | | | `make pnr UNIT=tmx` |
+| spm | C 16, one vector lane, no K/V bank, maxima of 16 slots, 30 ps hold repair margin | 27,674 | +109.9 | +63.3 | +608.9 | +21.4 | 0 | `make pnr UNIT=spm` |
+| ffn | lane 4 of 8, one SIGMOID copy | 17,261 | +155.3 | +12.3 | +636.9 | +16.9 | 0 | `make pnr UNIT=ffn` |
+| nrm | scan lanes 0 and 1, divide lane 0, one-entry queues, no scale | 17,420 | +473.9 | +45.8 | +850.8 | +8.8 | 0 | `make pnr UNIT=nrm` |
+| head | H 2, 4 of 16 dot MACs, one embedding lane, no sampler or post-processing | 18,690 | +79.6 | +61.0 | +644.0 | +2.3 | 0 | `make pnr UNIT=head` |
+| head_post | the row post-processing of head, whole | 10,629 | +700.9 | +45.4 | +932.8 | +15.7 | 0 | `make pnr UNIT=head_post` |
+| rnd | 1 of 8 scale lanes, 32 of 84 alpha entries, no divider or quantize stage | 15,464 | +235.9 | +31.9 | +684.2 | +20.0 | 0 | `make pnr UNIT=rnd` |
+| rnd_quant | the quantize stage of rnd, 2 of 8 lanes | 15,506 | +146.4 | +28.1 | +618.3 | +25.1 | 0 | `make pnr UNIT=rnd_quant` |
+| tmx | 1 of 64 tile rows | 27,101 | +134.2 | +49.8 | +626.2 | +13.7 | 0 | `make pnr UNIT=tmx` |
 
 `doc/verification.rst` (Netlist checks) gives each unit's `make pnr-ports` and `make pnr-xcheck` result.
 
@@ -132,9 +135,8 @@ Slack is in ps after detailed route.
 
 | Item | Reason |
 | --- | --- |
-| Clock after layout | The full build meets 450 MHz after synthesis, and after layout only the units that pass in the Place and route table are timed |
-| Place and route | tmx missed twice, both detailed routes killed for memory (best +85.5 ps WC setup after global route), and ffn, head, rnd, nrm and spm have no layout (doc/verification.rst, Limits of the checks) |
-| Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Unit layout) |
+| Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
+| Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
 | Gate-level test of tmx | No result, because both Verilator builds of its 350,064-cell netlist were stopped for memory beside layout runs (doc/verification.rst, Limits of the checks) |
 | Netlist checks on earlier RTL | Several `make gate-test` and `make pnr-xcheck` results come from earlier versions of the RTL (doc/verification.rst, Netlist checks) |
@@ -146,6 +148,7 @@ Slack is in ps after detailed route.
 | Counter checks | High counter words are only read at zero, and some abort tests do not check the counters to the cycle (doc/verification.rst, Limits of the checks) |
 | Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Limits of the checks) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
+| Model rules stricter than the specification | The model fixes SCORED after a late BAD_TOKEN and which of two faults is reported, where the interface specification leaves them open (doc/verification.rst, Limits of the checks) |
 | K/V record checks | The expected K/V lines follow this engine's spill rules, which the interface specification does not fix (doc/verification.rst, Limits of the checks) |
 | CI CPU time | The clean run of this tree on an idle 8-core machine took 193 CPU minutes, above the 160-minute target, and 29 minutes of wall time (doc/verification.rst, Limits of the checks) |
 | CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Limits of the checks) |
