@@ -121,13 +121,23 @@ GATE_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 --stats
 
 .PHONY: gate-test gate-unit
 
-# The modules that the netlist of att or tmx keeps (SN_GATE_KEEP in
-# config.mk) are built by Verilator as hierarchical blocks, each in its own
-# run. Verilator scopes every instance of a module that stays in one build,
-# and a single build of the att netlist passed 5 GB. Those builds run make
-# with one job, because under make -j Verilator 5.052 verilates a block twice
-# at once, once for each target of its rule.
+# The modules that a unit's netlist keeps (SN_GATE_KEEP in config.mk) are
+# built by Verilator as hierarchical blocks, each in its own run. Verilator
+# scopes every instance of a module that stays in one build, and a single
+# build of the att netlist passed 5 GB. Those builds run make with one job,
+# because under make -j Verilator 5.052 verilates a block twice at once, once
+# for each target of its rule.
 gate-unit: export SN_GATE = 1
+
+# tmx keeps its dot array and accumulators for synthesis only, which then
+# peaks at 5.1 GB where a flat synthesis was killed at 5.9 GB. Neither
+# module is repeated, so its netlist is built in one Verilator run, which
+# peaks at 7.2 GB and spends most of its 29 to 38 minutes choosing what to
+# inline. As blocks, the first run kept 3.4 GB from parsing the whole netlist
+# while the dot array was verilated, and the dot array's own run was killed
+# at 3.8 GB after 1.6 minutes, long before its conversion was done.
+GATE_ONE_RUN := tmx
+GATE_BLOCKS = $(if $(filter $(GATE_UNIT),$(GATE_ONE_RUN)),,$$($(call PNR_ORFS,$(GATE_UNIT)) print-SN_GATE_KEEP | sed -n 's/^SN_GATE_KEEP: //p'))
 
 gate-test:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts"; exit 2; }
@@ -145,10 +155,10 @@ gate-unit:
 	@$(call PNR_FRESH,$(GATE_UNIT))
 	$(call PNR_ORFS,$(GATE_UNIT)) synth
 	@params="$$($(call PNR_ORFS,$(GATE_UNIT)) print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')"; \
-	  keep="$$($(call PNR_ORFS,$(GATE_UNIT)) print-SN_GATE_KEEP | sed -n 's/^SN_GATE_KEEP: //p')"; \
+	  keep="$(GATE_BLOCKS)"; \
 	  $(PYTHON) dv/gate/wrap.py $(GATE_UNIT) $(abspath $(PNR_DIR))/results/asap7/sn_$(GATE_UNIT)/cut/1_2_yosys.v \
 	    $(GATE_DIR)/$(GATE_UNIT) --params "$$params" --hier $$keep --cells $(XCHECK_CELLS)
-	@keep="$$($(call PNR_ORFS,$(GATE_UNIT)) print-SN_GATE_KEEP | sed -n 's/^SN_GATE_KEEP: //p')"; \
+	@keep="$(GATE_BLOCKS)"; \
 	  start=$$(date +%s); \
 	  $(PYTHON) dv/tests/run_top.py --tests dv/gate/gate_tests.txt --build-dir $(GATE_DIR)/$(GATE_UNIT) \
 	    --sources $(GATE_DIR)/$(GATE_UNIT)/files.f -j $(JOBS) --timeout $(GATE_TIMEOUT) \
