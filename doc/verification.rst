@@ -1409,8 +1409,8 @@ unit's synthesized netlist in place of its RTL and the rest of the cut build in
 RTL, one unit at a time (``GATE_UNIT``, csr, cmd, dma and wld by default),
 outside CI. The test runs the reference shape on the cut build with a prompt of
 8 tokens, 2 generated tokens, the K/V cache on and ``+bp_pct=20``, and is
-compared with the model like every top-level test. A passing run takes 67,854
-cycles, as on the RTL cut build. A build failure, a mismatch or the time-out
+compared with the model like every top-level test. A passing run reports a job of
+67,859 cycles (67,963 in all), as on the RTL cut build. A build failure, a mismatch or the time-out
 (``GATE_TIMEOUT``, 7,200 s by default) fails the unit.
 
 The netlist comes from the stock synth step with ``SN_SIZE=cut``, so it is the
@@ -1435,13 +1435,18 @@ The netlists of att and tmx keep the modules listed under ``SN_GATE_KEEP`` in
 ``syn/pnr/config.mk`` (the att head, weight buffer and divide-by-127 lane, and
 the tmx dot array and accumulators). slang gives every instance a module of its
 own, so the synth hook ``dv/gate/keep.tcl`` first merges copies that are
-identical apart from Yosys's numbered names (``dv/gate/dedup.py``), and
+identical apart from Yosys's numbered names (``dv/gate/dedup.py``). For att,
 Verilator then builds each kept module once as a hierarchical block in its own
 process. Nothing is optimized across a kept boundary, so the att netlist counts
-687,126 cells over all its instances against 615,078 flat.
+687,126 cells over all its instances against 615,078 flat. tmx keeps its
+modules for synthesis only, which then peaks at 5.1 GB where a flat synthesis
+was killed at 5.9 GB. Neither module is repeated, so its netlist is built in
+one Verilator run (``GATE_ONE_RUN`` in ``syn/pnr.mk``), which peaks at 7.2 GB.
+As hierarchical blocks, the dot array's own run was killed for memory at 3.8 GB
+while the first run still held 3.4 GB.
 
-The csr, spm and att netlists were synthesized from this tree's RTL of the
-unit, the spm netlist with ``sn_spm_arb`` inside it. The cmd, dma, nrm, rope,
+The csr, spm, att and tmx netlists were synthesized from this tree's RTL of
+the unit, the spm netlist with ``sn_spm_arb`` inside it. The cmd, dma, nrm, rope,
 rnd, wld and ffn netlists come from earlier commits whose RTL of that unit is
 the same as this tree's, except that ``sn_wld``, ``sn_ffn``, ``sn_nrm`` and
 ``sn_rnd`` have since gained layout-only parameters whose defaults leave their
@@ -1451,7 +1456,7 @@ with 2 cores, and the build, compiled at ``-O0`` (``GATE_VFLAGS``), is
 Verilator's own time for the whole top, most of it in Verilator's own
 conversion above about 100,000 cells. Cells are standard cells, with macros in
 parentheses, and the att build time is an upper figure because two of its
-block builds ran twice at once under ``make -j 2``. head and tmx have no result
+block builds ran twice at once under ``make -j 2``. head has no result
 on this tree's RTL (Limits of the checks, Netlist checks per unit).
 
 ====  ============  ============  =======  ============  ========  ======
@@ -1467,6 +1472,7 @@ spm   154,975 (46)  931 s         2,165 s  2.9 GB        147 s     Pass
 wld   46,794 (8)    Not recorded  192 s    Not recorded  46 s      Pass
 ffn   96,789 (4)    Not recorded  440 s    Not recorded  70 s      Pass
 att   687,126 (5)   1,321 s       2,206 s  3.0 GB        775 s     Pass
+tmx   350,064 (20)  1,475 s       1,726 s  7.2 GB        60 s      Pass
 ====  ============  ============  =======  ============  ========  ======
 
 Limits of the checks
@@ -1537,13 +1543,7 @@ Netlist checks per unit
 unknown value that crosses two units is not seen, and ``make gate-test``
 reaches only the paths of ``gate_ref_p8``. head has no gate-test result on this
 tree's RTL, because its last run used RTL that differs in the reset of the best
-token index. tmx has no result. Its netlist synthesized in 92 minutes at a peak
-of 5.1 GB (350,064 cells and 20 macros, 263,809 of them in the one dot array),
-but both Verilator builds were stopped by a memory guard that protected two
-layout routes running beside them, at 3.4 GB before any block was built and at
-3.8 GB while the dot array was still converting. The tmx netlist has no
-repeated module, so its build needs the memory of one 264,000-cell block, and
-it was not run alone. The wrapper's
+token index. The wrapper's
 shadow mode, which compares the netlist's outputs with the RTL's, misses a flop
 ordering fault and skips an output that never agreed at the start, so
 ``--trace`` with ``--rtl`` is used instead. The stamp does not cover a new
