@@ -634,8 +634,8 @@ point of ``dv/coverage/cover_points.txt`` never hit. The cover points are
 - spill, fill, a flush in mid-operation, DECERR and SLVERR
 
 ``make coverage-report``, which CI runs, applies the same merge and checks to
-the data of ``make test COVERAGE=1``. On this tree's RTL it reported 97.9% of
-3,792 lines and 96.5% of 1,851 branches, with no exclusions and 24 of 24 cover
+the data of ``make test COVERAGE=1``. On this tree's RTL it reported 97.8% of
+3,799 lines and 96.4% of 1,857 branches, with no exclusions and 24 of 24 cover
 points hit. Verilator 5.052 records no hits on case items in functions
 evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
 ``sn_spm`` and ``sn_ffn`` count as missed although they run.
@@ -1090,12 +1090,14 @@ whole log of a failed stage is printed at the end. A stand-in ``make`` that
 failed ``make lint``, ``make formal`` or ``make coverage-report`` made the run
 exit with 1 and name that stage, while the other stages ran to their end.
 
-The clean run of this tree took 29 minutes and 193 CPU minutes on an idle
-machine with 8 cores and 23 GB available, from a fresh clone with an empty
-HOME and only Debian's ``python3`` (3.13) on the PATH. Every stage passed:
-lint in 1 minute, formal in 18, elaboration in 27 with one read at a time, and
-the tests in 29 (145 model tests, 12 unit testbenches, 416 of 416 top-level
-tests, the coverage figures and the 31 mutant rows).
+The clean run of this tree took 15 minutes and 100 CPU minutes (user plus
+system) on an idle machine with 8 cores and 22 GB available, from a fresh clone
+with an empty HOME and only Debian's ``python3`` (3.13) on the PATH, inside the
+targets of 30 minutes and 160 CPU minutes. Every stage passed: lint in under a
+minute, formal in 8, elaboration in 10 with one read at a time, and the tests
+in 15 (145 model tests, 12 unit testbenches, 418 of 418 top-level tests, the
+coverage figures and the 31 mutant rows). A run on two cores was not measured
+to its end, and its formal stage runs one task at a time.
 
 Synthesis
 ---------
@@ -1637,15 +1639,6 @@ Which operations write the F store and the K/V bank was read from ``sn_ffn``,
 the flush of a fault empties every unit before the fault clears. Overlap
 between two K/V blocks needs runs of more than 64 rows and rests on the
 induction alone, with no planted bug that gives a trace there.
-
-CI time
-~~~~~~~
-
-The targets for a clean ``.ci/run`` with an empty HOME are 30 minutes of wall
-time and 160 minutes of user plus system CPU on eight cores. The clean run of
-this tree on an idle machine met the wall time with 29 minutes but took 193 CPU
-minutes (Continuous integration). A run on two cores was not measured to its end,
-and its formal stage runs one task at a time.
 
 CI runs the coverage builds only
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -8,6 +8,9 @@ ring over APB4, and the engine reads weights and tokens and writes logits,
 tokens and completions over a 128-bit AXI4 master. Everything runs on one
 clock, targeted at 450 MHz on ASAP7.
 
+This is release 1.0. The figures below were measured on it, except where a
+row names the RTL it ran on.
+
 ```
               APB4                                      AXI4 master
                |                                             |
@@ -82,7 +85,7 @@ their logs in `build/ci`, and fails when any stage fails.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits, tokens and status equal to the model | every one | 416 of 416 top-level tests | `make test COVERAGE=1` |
+| Logits, tokens and status equal to the model | every one | 418 of 418 top-level tests | `make test COVERAGE=1` |
 | Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256, maximum shape | at least 70% | 95.9% | `make perf` |
 | Cached decode token over its bytes at 16 per cycle, maximum shape, window 256 | at most 1.25 | 1.09 | `make perf` |
@@ -90,11 +93,11 @@ their logs in `build/ci`, and fails when any stage fails.
 | Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 189 abort tests | `make test COVERAGE=1` |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines and branches covered | 90% each | 97.9% of 3,792 lines, 96.5% of 1,851 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
+| RTL lines and branches covered | 90% each | 97.8% of 3,799 lines, 96.4% of 1,857 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, `make coverage-report` |
 | Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 43 of 43 tasks, 24 of 24 bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 29 killed, 1 equivalent, 1 waived | `make mutants` |
-| Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 29 minutes, 193 minutes | `.ci/run` |
+| Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 15 minutes, 100 minutes | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on RTL that differs only in layout-only parameters | `make synth` |
 | Unit layout at WC and BC | no DRC, no negative slack | 18 of 18 pieces pass | `make pnr` |
 
@@ -149,7 +152,6 @@ every net is routed with a tap in every row.
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
 | Model rules stricter than the specification | The model fixes SCORED after a late BAD_TOKEN and which of two faults is reported, where the interface specification leaves them open (doc/verification.rst, Limits of the checks) |
 | K/V record checks | The expected K/V lines follow this engine's spill rules, which the interface specification does not fix (doc/verification.rst, Limits of the checks) |
-| CI CPU time | The clean run of this tree on an idle 8-core machine took 193 CPU minutes, above the 160-minute target, and 29 minutes of wall time (doc/verification.rst, Limits of the checks) |
 | CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Limits of the checks) |
 | Mutant run time | The eqy proof of mutant row 28 can run out of its 900 s on a heavily loaded machine (doc/verification.rst, Limits of the checks) |
 | Table load time | The tables load one entry per cycle through a 16-beat queue at the start of every job (doc/architecture.rst, Table loader) |
