@@ -1002,8 +1002,10 @@ the checks). Its sampled jobs run as three parallel tests, and its extra
 scoring jobs give the maximum image a smaller C, with windows ending at 64 and
 80 (C = 64) and at 16, 24 and 32 (C = 16).
 
-``make accept JOBS=2`` passed all 20 tests on this tree's RTL in 2 hours 42
-minutes. The table gives the cycles of each test's last job and its minutes.
+``make accept JOBS=2`` passed all 20 tests in 2 hours 42 minutes, on RTL that
+differs from this tree's only in the layout-only parameters that ffn, nrm, rnd
+and head have since gained and in the move of the head post-processing into
+``sn_head_post`` (Equivalence of the later RTL). The table gives the cycles of each test's last job and its minutes.
 
 ============================  ==========  =======  =======================  ==========  =======
 Test                          Cycles      Minutes  Test                     Cycles      Minutes
@@ -1122,7 +1124,8 @@ counts 19,584 flop bits in the wrapper and 171 macros in the full build, and
 ``make synth`` of the full build ran on RTL that differs from this tree's RTL
 only in checker files and in the layout-only parameters of ``sn_wld``
 (``BUILT_BANKS``, ``TBL_DEPTH``) and ``sn_spm`` (``AMAX_SLOTS``), whose
-defaults build the synthesized logic in a generate branch of its own. It met
+defaults build the synthesized logic in a generate branch of its own, and in
+the later changes to ffn, nrm, rnd and head that the next section covers. It met
 2,220 ps at the WC corner with a worst setup slack of +192.3 ps and no failing
 endpoint, at 2,727,484 cells and 171 macros, with no latch and no problem from
 the Yosys check. The worst path runs in five levels from the scratchpad's read
@@ -1165,6 +1168,22 @@ module (``pslverr`` ORed into ``write_error``), a loop across modules
 hierarchy), an undriven net and a net with two continuous assignments. A read
 stops at its first failed ``check``, so the reads that keep the hierarchy ran
 each fault in its own copy.
+
+Equivalence of the later RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make accept`` and ``make synth`` ran before ffn, nrm, rnd and head gained
+their layout-only parameters and before the head post-processing moved into
+``sn_head_post``. Yosys equivalence runs (``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` after flattening, with the RAMs as black boxes) compared each
+of these units at its product parameters before and after. They proved every
+compared signal equal for ``sn_ffn`` (19,423) and ``sn_nrm`` (17,529), and for
+``sn_head_dot`` (2,132, Reduced sizes). For ``sn_rnd``, whose alpha RAM had to
+be modelled as flops because its instance moved into a generate branch, 18,832
+signals were proved and 314 were left unproven, and the run on the whole of
+``sn_head`` did not end within the time it was given. These runs are not part
+of ``make formal``. ``make perf`` ran again on this tree and gave the same
+counters as before in all seven jobs.
 
 Unit layout
 -----------

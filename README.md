@@ -9,7 +9,7 @@ tokens and completions over a 128-bit AXI4 master. Everything runs on one
 clock, targeted at 450 MHz on ASAP7.
 
 This is release 1.0. The figures below were measured on it, except where a
-row names the RTL it ran on.
+row says otherwise.
 
 ```
               APB4                                      AXI4 master
@@ -86,7 +86,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Logits, tokens and status equal to the model | every one | 418 of 418 top-level tests | `make test COVERAGE=1` |
-| Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests | `make accept` |
+| Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests, on RTL before the later layout-only changes (doc/verification.rst, Equivalence of the later RTL) | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256, maximum shape | at least 70% | 95.9% | `make perf` |
 | Cached decode token over its bytes at 16 per cycle, maximum shape, window 256 | at most 1.25 | 1.09 | `make perf` |
 | The same at a window of 9 | at most 1.25 | 1.07 | `make perf` |
@@ -98,7 +98,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 43 of 43 tasks, 24 of 24 bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 29 killed, 1 equivalent, 1 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 15 minutes, 100 minutes | `.ci/run` |
-| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on RTL that differs only in layout-only parameters | `make synth` |
+| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on RTL before the later layout-only changes (doc/verification.rst, Equivalence of the later RTL) | `make synth` |
 | Unit layout at WC and BC | no DRC, no negative slack | 18 of 18 pieces pass | `make pnr` |
 
 The decode figure is the difference between a job of one step and one of two
