@@ -141,6 +141,7 @@ every net is routed with a tap in every row.
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
+| Acceptance and synthesis before the last RTL changes | The later layout-only parameters and the move of the head post-processing were proved equivalent for ffn, nrm and the head dot, but not in full for rnd (314 of 19,146 signals unproven) or the whole head (doc/verification.rst, Equivalence of the later RTL) |
 | Netlist checks on earlier RTL | Several `make gate-test` and `make pnr-xcheck` results come from earlier versions of the RTL (doc/verification.rst, Netlist checks) |
 | RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is our reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so these jobs of `make accept` are cut short (doc/verification.rst, Limits of the checks) |
