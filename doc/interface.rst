@@ -114,6 +114,14 @@ addresses return zero with PSLVERR. Writes to read-only registers and to
 unmapped addresses are ignored without error. A completion with code OK whose
 status write failed sets both ``DONE`` and ``ERROR``.
 
+The engine serves two rings. Ring 0 uses the registers of release 1.0 at
+0x008 to 0x01C. Ring 1 has the same registers 0x80 higher, at 0x088 to 0x09C,
+with the same fields, access rules and reset values. Each rule of this
+specification that names ``ENABLE``, ``ABORT``, ``BUSY``, ``PENDING`` or a
+``RING_`` register applies to each ring with its own registers, and
+``IRQ_STATUS`` and the error log carry a bit for each ring. How the two rings
+share the engine is given in Two sessions.
+
 .. list-table::
    :header-rows: 1
 
@@ -130,20 +138,20 @@ status write failed sets both ``DONE`` and ``ERROR``.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - Major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CTRL``
      - RW
      - 0
-     - bit 0 ``ENABLE``; bit 1 ``ABORT`` (write 1, reads 0); bit 2 ``CNT_CLEAR``
-       (write 1, reads 0)
+     - Ring 0. bit 0 ``ENABLE``; bit 1 ``ABORT`` (write 1, reads 0); bit 2
+       ``CNT_CLEAR`` (write 1, reads 0); bit 3 ``LAYER_SWITCH``
    * - 0x00C
      - ``STATUS``
      - RO
      - 0
-     - bit 0 ``BUSY`` (a slot has been taken and the head has not yet advanced
-       past it); bit 1 ``PENDING`` (head differs from tail)
+     - Ring 0. bit 0 ``BUSY`` (a slot has been taken and the head has not yet
+       advanced past it); bit 1 ``PENDING`` (head differs from tail)
    * - 0x010
      - ``RING_BASE``
      - RW
@@ -168,19 +176,21 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 ``DONE`` (a job ended with code OK); bit 1 ``ERROR`` (a job ended with
-       any other code, or a ring access failed)
+     - bit 0 ``DONE`` (a job of ring 0 ended with code OK); bit 1 ``ERROR`` (a
+       job of ring 0 ended with any other code, or a ring 0 access failed);
+       bits 2 ``DONE1`` and 3 ``ERROR1``, the same for ring 1
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - bits 1:0 enable the matching ``IRQ_STATUS`` bits onto ``irq``
+     - bits 3:0 enable the matching ``IRQ_STATUS`` bits onto ``irq``
    * - 0x028
      - ``ERR_CODE``
      - RO, bit 31 W1C
      - 0
      - bits 7:0 completion code of the first error; bit 8 ``RING_ERR`` (the
-       descriptor fetch or status write failed); bit 31 ``VALID``. Writing 1 to
+       descriptor fetch or status write failed); bit 9 ``RING`` (the ring of
+       the first error); bit 31 ``VALID``. Writing 1 to
        bit 31 clears the whole log (``ERR_CODE``, ``ERR_DETAIL`` and ``ERR_SLOT``
        read zero) so the next error is recorded
    * - 0x02C
@@ -193,12 +203,13 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - ``ERR_SLOT``
      - RO
      - 0
-     - bits 15:0 ring slot of the first error
+     - bits 15:0 slot of the first error in its ring
    * - 0x040, 0x044
      - ``CNT_CYCLES``
      - RO
      - 0
-     - Cycles in which ``STATUS.BUSY`` is 1, low and high words of a 48-bit count
+     - Cycles in which ``STATUS.BUSY`` or ``STATUS1.BUSY`` is 1, low and high
+       words of a 48-bit count
    * - 0x048, 0x04C
      - ``CNT_BITLINEAR``
      - RO
@@ -219,6 +230,37 @@ status write failed sets both ``DONE`` and ``ERROR``.
      - RO
      - 0
      - Bytes of write data issued (16 per beat)
+   * - 0x088
+     - ``CTRL1``
+     - RW
+     - 0
+     - Ring 1. bit 0 ``ENABLE``; bit 1 ``ABORT`` (write 1, reads 0); bit 3
+       ``LAYER_SWITCH``. Bit 2 is ignored and reads 0
+   * - 0x08C
+     - ``STATUS1``
+     - RO
+     - 0
+     - Ring 1. bit 0 ``BUSY``; bit 1 ``PENDING``
+   * - 0x090
+     - ``RING1_BASE``
+     - RW
+     - 0
+     - Ring 1 base, bits 31:6, bits 5:0 read as zero
+   * - 0x094
+     - ``RING1_SIZE``
+     - RW
+     - 0
+     - bits 15:0 number of 64-byte slots of ring 1
+   * - 0x098
+     - ``RING1_TAIL``
+     - RW
+     - 0
+     - bits 15:0 doorbell of ring 1
+   * - 0x09C
+     - ``RING1_HEAD``
+     - RO
+     - 0
+     - bits 15:0 the next slot of ring 1 the engine will take
 
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
@@ -278,8 +320,11 @@ access cycle, and whatever a counter would have added at that edge is lost.
 Note that the same write sets ``ENABLE`` from bit 0, so a host that clears
 the counters while the ring runs must write bit 0 as 1.
 
-``CNT_CYCLES`` counts the cycles in which a read of ``STATUS`` would return
-``BUSY`` at 1. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
+``CNT_CYCLES`` counts the cycles in which a read of ``STATUS`` or
+``STATUS1`` would return ``BUSY`` at 1, a cycle in which both would counting
+once. The other counters count engine events, whichever session causes them.
+While ring 1 stays idle every counter therefore keeps its 1.0 meaning, and the
+cycle figures below hold for ring 0 alone. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
 access cycle t gives ``BUSY`` from cycle t + 2, and the descriptor read raises
 ``arvalid`` in cycle t + 5. The last ``BUSY`` cycle is the second after the
 handshake of the status write response when that response is OKAY, and the
@@ -398,6 +443,11 @@ All fields are little endian.
      - ``RAND``
      - Random word address (sampled generation)
    * - 40
+     - 31:4
+     - ``SAVE``
+     - Save area address, bits 3:0 ignored. Read only for a job taken while
+       its ring's ``LAYER_SWITCH`` is 1 (see Two sessions)
+   * - 44
      - 
      - reserved
      - Ignored
@@ -685,6 +735,102 @@ BAD_TOKEN writes no record. After BAD_TRIT in a matrix of layer l, no record
 of a later layer is written, nor of layer l itself when the faulting matrix is
 K or V. Records of earlier layers that were still queued inside the engine at
 the fault may be written or dropped.
+
+Two sessions
+------------
+
+Each ring feeds one session, and the engine interleaves the jobs of the two
+rings at boundaries. One session holds the units at a time. The other is
+parked at a boundary, waits with a job that has passed its descriptor checks
+but has not started, or has no job. A host that never enables ring 1 sees
+release 1.0 exactly, VERSION aside.
+
+Boundaries and turns
+~~~~~~~~~~~~~~~~~~~~
+
+A job has a boundary at the end of every step of a generation job (after its
+token write has received its response) and at the end of every scoring window
+(after the window's logit rows have received their responses). A job that
+was taken while its ring's ``LAYER_SWITCH`` was 1 also has a boundary before
+each of layers 1 to L-1 of every invocation and before the final norm that
+starts the head rows. ``LAYER_SWITCH`` is sampled once for each job, in the
+cycle its slot is taken, so writing it while a job runs acts from that
+ring's next job. The start of a job and its end are boundaries of its own
+kind: the engine hands the units to the other session when a job ends, and a
+job starts only when the units are free or at a boundary of the other
+session.
+
+At every boundary of the running job the engine looks at the other ring. If
+that ring has a job waiting, parked or checked and not yet started, the
+engine switches to it. Otherwise the running job goes on. While both rings
+have work the turns therefore alternate, and a waiting job waits for at most
+one turn of the other session plus one switch. A turn is what lies between
+two boundaries: one step or window of a job with layer switching off, and
+layer 0 with the embedding, one later layer, or the head rows with the token
+or logits writes of a job with layer switching on. Jobs of one ring still
+run one after the other in ring order.
+
+The decision at a boundary is taken after the last operation before it and
+before any traffic of the next layer, weight prefetch included. A job whose
+descriptor checks complete after that point waits for the next boundary.
+When both rings have a job ready to start and the units are free in the same
+cycle, ring 0 starts first.
+
+Ring traffic (descriptor reads and status writes) of either ring may go out
+at any time, also during the other session's turn. All other traffic of a
+job (tokens, random words, tables, weights, embedding rows, logits, K/V
+records, save and restore) goes out only during its own turns, and at any
+time only one session has such traffic outstanding. A job whose descriptor
+fails its checks ends without a turn.
+
+Switch
+~~~~~~
+
+A switch starts at a boundary of the outgoing session, when every read it
+issued has returned and every write it issued has received its response. At
+the ports the switch is seen as follows.
+
+1. At a layer boundary the outgoing session's live X rows are written to its
+   save area: every window row of a prefill, or row T-1 alone of a cached
+   decode. Row ``r`` is written at ``SAVE + 80 H r`` as 5 H full beats, and
+   the engine waits for every write response. Nothing is written at the end
+   of a step or window.
+2. The job tables of the incoming session (alpha, cos, sin, EXP and SIGMOID)
+   are read again when the tables on chip belong to another model. Two jobs
+   share tables when ``IMAGE``, L, H, F, V and P_ROPE are equal. A job that
+   has not yet started reads its tables when it starts, as in 1.0.
+3. When the incoming job was parked at a layer boundary, its X rows are read
+   back from its save area, and it goes on from where it stopped.
+
+The save area holds C rows of 80 H bytes (C x 80 H bytes, at most 327,680 at
+C = 256 and H = 16) from ``SAVE`` with bits 3:0 cleared. Its content is
+private to the engine and has no defined format. A job without layer
+switching never reads or writes it, so a 1.0 driver that leaves byte 40 at
+zero or junk on ring 0 is safe beside a ring 1 that switches by layer.
+
+Each job's logits, tokens, K/V records, ``GENERATED``, ``SCORED``, code and
+status block are exactly those of the same job run alone, whatever the other
+ring does, unless the buffers of the two sessions overlap.
+
+Faults and ABORT with two sessions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fault of a session's data traffic (BAD_TOKEN, BAD_TRIT, SLVERR or DECERR)
+ends that session's job alone, with the drain and status block of 1.0. An
+error on a save write belongs to the outgoing session and one on a table or
+restore read to the incoming session. The other session keeps its place and
+its save area, and it gets the units next if it has a job waiting. Errors on a
+ring's descriptor read or status write act on that ring alone, as in Ring
+access errors.
+
+``ABORT`` of a ring ends that ring's job wherever it is. A running job ends as
+in 1.0. A parked job, or one that has passed its checks and not yet started,
+has no traffic outstanding, so it ends at once with ABORTED and its status
+write goes out among the other session's traffic. ``GENERATED`` and ``SCORED``
+then count what the job wrote in its earlier turns. The bound of the register
+access rules, ``BUSY`` at 0 within 2,000 cycles of the ``ABORT`` access,
+holds for each ring, also while the other session runs and when both rings
+are aborted together.
 
 Arithmetic
 ----------
@@ -990,6 +1136,62 @@ of a generated token.
        next job runs as usual
    * - Host or another master writing a buffer of the running job
      - Not allowed, with the same outcome as an overlap
+
+Two rings
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Doorbells of both rings written in one cycle while the engine is idle,
+       or both rings' first jobs ready to start in one cycle
+     - Both descriptors are read, in either order. Ring 0's job starts
+       first, and ring 1's job gets the units at ring 0's first boundary
+   * - A job of one ring becomes ready while the other session is within a
+       turn
+     - It waits for that session's next boundary. Whether a job whose checks
+       complete in the cycles around a boundary gets that boundary or the
+       next one is free
+   * - ``ABORT`` of a parked job, or of a job that has passed its checks and
+       not yet started
+     - The job ends with ABORTED and one status write. The running session
+       goes on undisturbed
+   * - ``ABORT`` of the outgoing session during a switch, before its save
+       writes have all received their responses
+     - The outgoing job ends with ABORTED after its writes drain. The incoming
+       job then gets the units as if the outgoing job had ended at the
+       boundary
+   * - ``ABORT`` of the incoming session during a switch, before its tables
+       and X rows are back
+     - The incoming job ends with ABORTED. If the outgoing job's save writes
+       are done it stays parked and gets the units next, otherwise it goes
+       on from its boundary. Its results are unchanged
+   * - ``ABORT`` of both rings in one write pair or in one cycle
+     - Both jobs end with ABORTED, each within the bound
+   * - A fault of the running session while the other ring's descriptor read
+       or status write is outstanding
+     - The other ring's transfer completes normally and is never dropped by
+       the drain. The faulting job's status write waits for the drain as in
+       1.0
+   * - Both rings complete in one cycle
+     - Both heads advance and both rings' ``IRQ_STATUS`` bits are set on the
+       same edge. If both jobs failed and the log was empty, the log records
+       ring 0's error
+   * - An error of either ring while the log holds an error of the other
+     - The log keeps the first error. Each ring's ``ERROR`` bit is set as
+       usual
+   * - ``LAYER_SWITCH`` written while a job of its ring runs
+     - The running job keeps the value sampled when it was taken
+   * - The two sessions' buffers overlap (tokens, logits, K/V records or save
+       areas of one with any buffer of the other)
+     - The data in the overlap is not specified. Every job still completes with
+       one status block in its slot, writes nothing outside the buffers of the
+       two jobs and their status blocks, and the next jobs run as usual
+   * - A job reads bytes that a job of the other ring writes
+     - The bytes read are not specified unless the writing job completed
+       before the reading job's slot was taken
 
 Reset
 ~~~~~

@@ -1,5 +1,7 @@
 // Bus state, response errors and counted write responses between sn_dma and
-// sn_cmd
+// sn_cmd. Errors of the ring clients (descriptor reads and status writes) are
+// reported apart from those of job traffic, because they belong to a ring and
+// not to the session that holds the units.
 interface sn_dma_ctl_if;
   import sn_pkg::*;
 
@@ -20,6 +22,15 @@ interface sn_dma_ctl_if;
   logic resp_last;
   logic resp_ok;
 
+  // Ring clients. ring_err pulses once for each ring burst with an SLVERR or
+  // DECERR on a read beat or the write response, with the same delay that err
+  // has. ring_wr_resp pulses in the cycle after each write response handshake
+  // of the ring write client, with ring_wr_ok low for SLVERR or DECERR.
+  logic ring_err;
+  code_e ring_err_code;
+  logic ring_wr_resp;
+  logic ring_wr_ok;
+
   modport cmd(
       output flush,
       output wr_token,
@@ -31,7 +42,11 @@ interface sn_dma_ctl_if;
       input resp_token,
       input resp_row,
       input resp_last,
-      input resp_ok
+      input resp_ok,
+      input ring_err,
+      input ring_err_code,
+      input ring_wr_resp,
+      input ring_wr_ok
   );
 
   modport dma(
@@ -45,6 +60,10 @@ interface sn_dma_ctl_if;
       output resp_token,
       output resp_row,
       output resp_last,
-      output resp_ok
+      output resp_ok,
+      output ring_err,
+      output ring_err_code,
+      output ring_wr_resp,
+      output ring_wr_ok
   );
 endinterface

@@ -1,9 +1,10 @@
-// Ring control between sn_csr and sn_cmd
+// Control of one ring between sn_csr and sn_cmd
 interface sn_ring_if;
   import sn_pkg::*;
 
   // Registers seen by the sequencer
   logic enable;
+  logic layer_switch;
   logic [31:6] base;
   logic [15:0] size;
   logic [15:0] head;
@@ -19,6 +20,7 @@ interface sn_ring_if;
 
   modport csr(
       output enable,
+      output layer_switch,
       output base,
       output size,
       output head,
@@ -33,6 +35,7 @@ interface sn_ring_if;
 
   modport cmd(
       input enable,
+      input layer_switch,
       input base,
       input size,
       input head,

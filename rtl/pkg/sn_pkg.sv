@@ -16,6 +16,9 @@ package sn_pkg;
   localparam int TOP_K = 40;
   localparam int EOS_TOKEN = 2;
 
+  // Sessions, one per ring
+  localparam int RINGS = 2;
+
   // Array and lane geometry
   localparam int TILE_ROWS = 64;
   localparam int TILE_COLS = 32;
@@ -122,7 +125,9 @@ package sn_pkg;
     OP_ATTEND = 4'd7,
     OP_HEAD = 4'd8,
     OP_SPILL = 4'd9,
-    OP_FILL = 4'd10
+    OP_FILL = 4'd10,
+    OP_SAVE = 4'd11,
+    OP_RESTORE = 4'd12
   } op_kind_e;
 
   // 20-bit vector regions of the scratchpad
@@ -204,6 +209,11 @@ package sn_pkg;
     logic [ADDR_W-1:0] kv_base;
     logic [ADDR_W-1:0] rand_base;
   } job_t;
+
+  // Save area of a session: C rows of D 20-bit values, packed without gaps,
+  // so one row takes 80 H bytes (5 H beats)
+  localparam int SAVE_ROW_BYTES_PER_HEAD = HEAD_DIM * ACT_W / 8;
+  localparam int SAVE_ROW_BEATS_PER_HEAD = SAVE_ROW_BYTES_PER_HEAD / BEAT_BYTES;
 
   // Epilogue beat, eight values of one row and the tags that travel with them
   typedef struct packed {
