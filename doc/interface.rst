@@ -321,7 +321,7 @@ Note that the same write sets ``ENABLE`` from bit 0, so a host that clears
 the counters while the ring runs must write bit 0 as 1.
 
 ``CNT_CYCLES`` counts the cycles in which a read of ``STATUS`` or
-``STATUS1`` would return ``BUSY`` at 1, a cycle in which both would counting
+``STATUS1`` would return ``BUSY`` at 1, a cycle in which both would count
 once. The other counters count engine events, whichever session causes them.
 While ring 1 stays idle every counter therefore keeps its 1.0 meaning, and the
 cycle figures below hold for ring 0 alone. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
@@ -742,8 +742,9 @@ Two sessions
 Each ring feeds one session, and the engine interleaves the jobs of the two
 rings at boundaries. One session holds the units at a time. The other is
 parked at a boundary, waits with a job that has passed its descriptor checks
-but has not started, or has no job. A host that never enables ring 1 sees
-release 1.0 exactly, VERSION aside.
+but has not started, or has no job. A host that never enables ring 1 and writes
+zero to the register bits that release 1.0 left unused (``CTRL`` bit 3 and
+``IRQ_ENABLE`` bits 3:2) sees release 1.0 exactly, VERSION aside.
 
 Boundaries and turns
 ~~~~~~~~~~~~~~~~~~~~

@@ -26,19 +26,31 @@
 #define SN_REG_CNT_RD_BYTES_HI   0x05Cu
 #define SN_REG_CNT_WR_BYTES_LO   0x060u
 #define SN_REG_CNT_WR_BYTES_HI   0x064u
+#define SN_REG_CTRL1          0x088u
+#define SN_REG_STATUS1        0x08Cu
+#define SN_REG_RING1_BASE     0x090u
+#define SN_REG_RING1_SIZE     0x094u
+#define SN_REG_RING1_TAIL     0x098u
+#define SN_REG_RING1_HEAD     0x09Cu
+
+/* Ring registers of ring n, 0x80 above those of ring n - 1 */
+#define SN_RINGS              2u
+#define SN_RING_STRIDE        0x080u
+#define SN_REG_RING(reg, n)   ((reg) + (n) * SN_RING_STRIDE)
 
 /* Reset values */
 #define SN_ID_VALUE           0x534E5055u
-#define SN_VERSION_VALUE      0x00010000u
+#define SN_VERSION_VALUE      0x00010001u
 #define SN_VERSION_MAJOR(v)   (((v) >> 16) & 0xFFFFu)
 #define SN_VERSION_MINOR(v)   ((v) & 0xFFFFu)
 
-/* CTRL */
+/* CTRL and CTRL1, CNT_CLEAR in CTRL only */
 #define SN_CTRL_ENABLE        (1u << 0)
 #define SN_CTRL_ABORT         (1u << 1)
 #define SN_CTRL_CNT_CLEAR     (1u << 2)
+#define SN_CTRL_LAYER_SWITCH  (1u << 3)
 
-/* STATUS */
+/* STATUS and STATUS1 */
 #define SN_STATUS_BUSY        (1u << 0)
 #define SN_STATUS_PENDING     (1u << 1)
 
@@ -51,10 +63,16 @@
 /* IRQ_STATUS and IRQ_ENABLE, write 1 to clear in IRQ_STATUS */
 #define SN_IRQ_DONE           (1u << 0)
 #define SN_IRQ_ERROR          (1u << 1)
+#define SN_IRQ_DONE1          (1u << 2)
+#define SN_IRQ_ERROR1         (1u << 3)
+#define SN_IRQ_DONE_RING(n)   (SN_IRQ_DONE << (2u * (n)))
+#define SN_IRQ_ERROR_RING(n)  (SN_IRQ_ERROR << (2u * (n)))
+#define SN_IRQ_MASK           0x0000000Fu
 
 /* ERR_CODE, write SN_ERR_VALID to clear the log */
 #define SN_ERR_CODE_MASK      0x000000FFu
 #define SN_ERR_RING_ERR       (1u << 8)
+#define SN_ERR_RING           (1u << 9)
 #define SN_ERR_VALID          (1u << 31)
 #define SN_ERR_SLOT_MASK      0x0000FFFFu
 
