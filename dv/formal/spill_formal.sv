@@ -242,8 +242,9 @@ bind sn_spm spill_track #(
     .client_kv_pos(kv_wr.pos)
 );
 
-// Output FIFO contents of the spill, which induction cannot reach otherwise
-bind sn_fifo spill_out_track #(
+// Output FIFO contents of the spill, which induction cannot reach otherwise.
+// The bind names the instance, because the save's queue is an sn_fifo too.
+bind sn_fifo : spill_formal.u_spm.u_spill.u_out spill_out_track #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_spill_out_track (

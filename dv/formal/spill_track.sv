@@ -329,6 +329,11 @@ module spill_track
   assert property (@(posedge clk) !started || !u_spill.wr_valid ||
       (u_spill.is_fill && ((state == S_FILL) || op_done)));
 
+  // Only spills and fills are offered here, so the save and restore stay idle
+  i_save_idle :
+  assert property (@(posedge clk) !started ||
+      (!u_save.active && !u_save.wr_valid && !u_save.wr_last && !u_save.save_done));
+
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 // Scratchpad: the X prefix, H and A buffers, the code buffer and the K/V bank
-// with the F store laid over it, and the K/V spill and fill. Each region takes
+// with the F store laid over it, the K/V spill and fill, and the save and
+// restore of X rows at a session switch. Each region takes
 // at most one read and one write per cycle, granted in fixed priority order.
 // Client readies are registered: a request that loses its region is held and
 // granted first, and no client is taken until every held request is granted,
@@ -112,6 +113,23 @@ module sn_spm #(
 
   assign flush = job.flush;
 
+  // Save and restore share the op port, the spill's read port, the fill's
+  // write port and both bus clients with the spill and fill, one at a time
+  logic spill_op_valid;
+  logic spill_op_ready;
+  logic spill_op_done;
+  logic save_active;
+  logic spill_dma_rd_valid;
+  logic [ADDR_W-1:0] spill_dma_rd_addr;
+  logic [DMA_WORDS_W-1:0] spill_dma_rd_words;
+  logic spill_dma_wr_valid;
+  logic [ADDR_W-1:0] spill_dma_wr_addr;
+  logic [DMA_BEATS_W-1:0] spill_dma_wr_beats;
+  logic spill_dma_wr_data_valid;
+  logic [BEAT_W-1:0] spill_dma_wr_data;
+  logic [BEAT_BYTES-1:0] spill_dma_wr_strb;
+  logic spill_dma_wr_data_last;
+
   sn_spm_spill #(
       .C_CAP(C_CAP),
       .H_CAP(H_CAP)
@@ -122,10 +140,10 @@ module sn_spm #(
       .kv_base(job.job.kv_base),
       .context_rows(job.job.c),
       .heads(job.job.heads),
-      .op_valid(op.valid),
-      .op_ready(op.ready),
+      .op_valid(spill_op_valid),
+      .op_ready(spill_op_ready),
       .op(op.op),
-      .op_done(op.done),
+      .op_done(spill_op_done),
       .rd_valid(spill_rd_valid),
       .rd_ready(spill_rd_ready),
       .rd_is_v(spill_rd_is_v),
@@ -139,29 +157,71 @@ module sn_spm #(
       .wr_pos(fill_pos),
       .wr_index(fill_index),
       .wr_data(fill_data),
-      .dma_rd_valid(dma_rd.req_valid),
+      .dma_rd_valid(spill_dma_rd_valid),
       .dma_rd_ready(dma_rd.req_ready),
-      .dma_rd_addr(dma_rd.req_addr),
-      .dma_rd_words(dma_rd.req_words),
+      .dma_rd_addr(spill_dma_rd_addr),
+      .dma_rd_words(spill_dma_rd_words),
       .dma_data_valid(dma_rd.data_valid),
       .dma_data(dma_rd.data),
       .dma_data_err(dma_rd.data_err),
-      .dma_wr_valid(dma_wr.req_valid),
+      .dma_wr_valid(spill_dma_wr_valid),
       .dma_wr_ready(dma_wr.req_ready),
-      .dma_wr_addr(dma_wr.req_addr),
-      .dma_wr_beats(dma_wr.req_beats),
-      .dma_wr_data_valid(dma_wr.data_valid),
+      .dma_wr_addr(spill_dma_wr_addr),
+      .dma_wr_beats(spill_dma_wr_beats),
+      .dma_wr_data_valid(spill_dma_wr_data_valid),
       .dma_wr_data_ready(dma_wr.data_ready),
-      .dma_wr_data(dma_wr.data),
-      .dma_wr_strb(dma_wr.strb),
-      .dma_wr_data_last(dma_wr.data_last)
+      .dma_wr_data(spill_dma_wr_data),
+      .dma_wr_strb(spill_dma_wr_strb),
+      .dma_wr_data_last(spill_dma_wr_data_last)
   );
 
-  // Faults of the spill and fill are bus errors, which sn_dma reports
-  assign op.done_data = '0;
-  assign op.fault = 1'b0;
-  assign op.fault_code = CODE_NONE;
-  assign op.fault_data = '0;
+  logic save_rd_valid;
+  logic [POS_W-1:0] save_rd_row;
+  logic [VWORD_W-1:0] save_rd_word;
+  logic [VEC_BITS-1:0] rsp_save_data;
+  logic restore_valid;
+  logic [POS_W-1:0] restore_row;
+  logic [VWORD_W-1:0] restore_word;
+  logic [VEC_BITS-1:0] restore_data;
+  logic [READERS-1:0] rsp_valid;
+
+  sn_spm_save #(
+      .C_CAP(C_CAP),
+      .H_CAP(H_CAP),
+      .VEC_LANES(VEC_LANES)
+  ) u_save (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .heads(job.job.heads),
+      .op(op),
+      .spill_op_valid(spill_op_valid),
+      .spill_op_ready(spill_op_ready),
+      .spill_op_done(spill_op_done),
+      .active(save_active),
+      .rd_valid(save_rd_valid),
+      .rd_ready(spill_rd_ready),
+      .rd_row(save_rd_row),
+      .rd_word(save_rd_word),
+      .rsp_valid(rsp_valid[RD_SPILL]),
+      .rsp_data(rsp_save_data),
+      .wr_valid(restore_valid),
+      .wr_row(restore_row),
+      .wr_word(restore_word),
+      .wr_data(restore_data),
+      .dma_rd(dma_rd),
+      .dma_wr(dma_wr),
+      .spill_rd_valid(spill_dma_rd_valid),
+      .spill_rd_addr(spill_dma_rd_addr),
+      .spill_rd_words(spill_dma_rd_words),
+      .spill_wr_valid(spill_dma_wr_valid),
+      .spill_wr_addr(spill_dma_wr_addr),
+      .spill_wr_beats(spill_dma_wr_beats),
+      .spill_wr_data_valid(spill_dma_wr_data_valid),
+      .spill_wr_data(spill_dma_wr_data),
+      .spill_wr_strb(spill_dma_wr_strb),
+      .spill_wr_data_last(spill_dma_wr_data_last)
+  );
 
   // Client read requests
   logic [READERS-1:0] in_rd_valid;
@@ -206,10 +266,10 @@ module sn_spm #(
   assign in_rd_index[RD_KV] = VWORD_W'(kv_rd.req_group);
   assign in_rd_is_v[RD_KV] = kv_rd.req_is_v;
 
-  assign in_rd_valid[RD_SPILL] = spill_rd_valid;
-  assign in_rd_target[RD_SPILL] = ARRAY_KV;
-  assign in_rd_row[RD_SPILL] = spill_rd_pos;
-  assign in_rd_index[RD_SPILL] = spill_rd_index;
+  assign in_rd_valid[RD_SPILL] = spill_rd_valid || save_rd_valid;
+  assign in_rd_target[RD_SPILL] = save_active ? ARRAY_X : ARRAY_KV;
+  assign in_rd_row[RD_SPILL] = save_active ? save_rd_row : spill_rd_pos;
+  assign in_rd_index[RD_SPILL] = save_active ? save_rd_word : spill_rd_index;
   assign in_rd_is_v[RD_SPILL] = spill_rd_is_v;
 
   // Client write requests
@@ -278,11 +338,11 @@ module sn_spm #(
   assign in_wr_amax_valid[WR_KV] = (kv_wr.word == 2'd0);
   assign in_wr_amax[WR_KV] = kv_wr.amax;
 
-  assign in_wr_valid[WR_FILL] = fill_valid;
-  assign in_wr_target[WR_FILL] = ARRAY_KV;
-  assign in_wr_row[WR_FILL] = fill_pos;
-  assign in_wr_index[WR_FILL] = fill_index;
-  assign in_wr_data[WR_FILL] = VEC_BITS'(fill_data);
+  assign in_wr_valid[WR_FILL] = fill_valid || restore_valid;
+  assign in_wr_target[WR_FILL] = save_active ? ARRAY_X : ARRAY_KV;
+  assign in_wr_row[WR_FILL] = save_active ? restore_row : fill_pos;
+  assign in_wr_index[WR_FILL] = save_active ? restore_word : fill_index;
+  assign in_wr_data[WR_FILL] = save_active ? restore_data : VEC_BITS'(fill_data);
   assign in_wr_is_v[WR_FILL] = fill_is_v;
   assign in_wr_amax_valid[WR_FILL] = 1'b0;
   assign in_wr_amax[WR_FILL] = '0;
@@ -510,7 +570,6 @@ module sn_spm #(
   // Response pipeline: stage 1 reads the banks, stage 2 has their data
   logic [READERS-1:0] rsp_stage1;
   logic [READERS-1:0] rsp_stage2;
-  logic [READERS-1:0] rsp_valid;
   spm_array_e [READERS-1:0] rsp_target1;
   spm_array_e [READERS-1:0] rsp_target2;
 
@@ -593,6 +652,7 @@ module sn_spm #(
     if (rsp_stage2[RD_SPILL]) begin
       rsp_spill_code <= kv_data[BEAT_W-1:0];
       rsp_spill_amax <= kv_amax;
+      rsp_save_data  <= x_data;
     end
   end
 

@@ -2,7 +2,7 @@
 // and loses its region waits in its own hold register and is granted ahead of
 // new requests, and accept stays low until nothing is held. Each region then
 // takes one read and one write per cycle in fixed priority order, except that
-// the fill claims the K/V array first.
+// the fill port claims its array first.
 module sn_spm_arb
   import sn_pkg::*;
 #(
@@ -218,19 +218,19 @@ module sn_spm_arb
     end
   end
 
-  // Fill data cannot be held back, so the fill claims the K/V array ahead of
-  // every other writer. The job loop keeps the bank to itself during a fill,
-  // which keeps the array's room up.
+  // Fill data cannot be held back, so the fill claims its array ahead of
+  // every other writer. That is the K/V array for a fill and X for a restore.
+  // The job loop keeps the array to itself meanwhile, which keeps its room up.
   always_comb begin
     wr_taken = '0;
     array_wr_sel = '0;
-    wr_ready[WR_FILL] = rst_n && array_room[ARRAY_KV];
+    wr_ready[WR_FILL] = rst_n && array_room[wr_target[WR_FILL]];
     wr_fire[WR_FILL] = wr_valid[WR_FILL] && wr_ready[WR_FILL];
     if (wr_fire[WR_FILL]) begin
-      array_wr_sel[ARRAY_KV][WR_FILL] = 1'b1;
+      array_wr_sel[wr_target[WR_FILL]][WR_FILL] = 1'b1;
     end
     if (wr_valid[WR_FILL]) begin
-      wr_taken[ARRAY_KV] = 1'b1;
+      wr_taken[wr_target[WR_FILL]] = 1'b1;
     end
     for (int port = 0; port < WR_FILL; port++) begin
       wr_ready[port] = rst_n && array_room[wr_target[port]] && !wr_taken[wr_target[port]];

@@ -1,6 +1,6 @@
 // Assertions for sn_spm: request ranges, fixed response latency,
-// write-then-read ordering on the vector regions, the fill's write port and
-// the spill's ownership of the K/V arrays
+// write-then-read ordering on the vector regions, the fill's write port, the
+// spill's ownership of the K/V arrays and the save's ownership of X
 module sn_spm_chk #(
     parameter int C_CAP = sn_pkg::C_MAX,
     parameter int H_CAP = sn_pkg::H_MAX,
@@ -65,6 +65,7 @@ module sn_spm_chk #(
   localparam logic [2:0] TARGET_H = 3'd1;
   localparam logic [2:0] TARGET_A = 3'd2;
   localparam logic [2:0] TARGET_CODE = 3'd3;
+  localparam logic [2:0] TARGET_KV = 3'd4;
 
   function automatic logic vec_in_range(input logic [2:0] target, input int row, input int word);
     case (target)
@@ -90,6 +91,8 @@ module sn_spm_chk #(
       end else if (port == KV_READER) begin
         rd_in_range[port] = (int'(rd_row[port]) < C_CAP) &&
             (int'(rd_index[port]) < H_CAP / ATT_HEADS);
+      end else if (rd_target[port] == TARGET_X) begin
+        rd_in_range[port] = (int'(rd_row[port]) < C_CAP) && (int'(rd_index[port]) < D_WORDS);
       end else begin
         rd_in_range[port] = (int'(rd_row[port]) < C_CAP) && (int'(rd_index[port]) < BEATS);
       end
@@ -101,7 +104,7 @@ module sn_spm_chk #(
         wr_in_range[port] = (wr_target[port] == TARGET_CODE) ?
             (int'(wr_row[port]) < BLOCK_MAX) && (int'(wr_index[port]) < D_WORDS) :
             (int'(wr_row[port]) < F_ROWS) && (int'(wr_index[port]) < F_WORDS);
-      end else if (port == KV_WRITER) begin
+      end else if (port == KV_WRITER || wr_target[port] == TARGET_X) begin
         wr_in_range[port] = (int'(wr_row[port]) < C_CAP) && (int'(wr_index[port]) < D_WORDS);
       end else begin
         wr_in_range[port] = (int'(wr_row[port]) < C_CAP) && (int'(wr_index[port]) < BEATS);
@@ -210,12 +213,14 @@ module sn_spm_chk #(
   // store into its rows. A write taken at the ports up to the take may still
   // be held, and must then be granted ahead of the spill's first read.
   localparam int SPILL_READER = 6;
-  localparam logic [2:0] TARGET_KV = 3'd4;
   localparam int READS_W = $clog2(C_CAP * H_CAP * 4 + 1);
 
   logic op_take;
   logic spill_open;
   logic fill_open;
+  logic save_open;
+  logic restore_open;
+  logic [LATENCY-1:0] bank_reads;
   logic [POS_W-1:0] spill_first;
   logic [BCOUNT_W-1:0] spill_rows;
   logic [READS_W-1:0] spill_reads;
@@ -237,28 +242,44 @@ module sn_spm_chk #(
   // and row
   assign spill_reads = READS_W'(op_request.count) * (READS_W'(heads) << 2);
 
+  // The save shares the spill's read port, so only bank reads are answers
+  // the spill waits for
+  logic bank_read;
+  logic bank_answer;
+
+  assign bank_read   = rd_fire[SPILL_READER] && (rd_target[SPILL_READER] == TARGET_KV);
+  assign bank_answer = rsp_valid[SPILL_READER] && bank_reads[LATENCY-1];
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       spill_open   <= 1'b0;
       fill_open    <= 1'b0;
+      save_open    <= 1'b0;
+      restore_open <= 1'b0;
       reads_left   <= '0;
       answers_left <= '0;
+      bank_reads   <= '0;
     end else begin
       if (op_take) begin
-        spill_open  <= (op_request.kind == OP_SPILL);
-        fill_open   <= (op_request.kind == OP_FILL);
-        spill_first <= op_request.row;
-        spill_rows  <= op_request.count;
+        spill_open   <= (op_request.kind == OP_SPILL);
+        fill_open    <= (op_request.kind == OP_FILL);
+        save_open    <= (op_request.kind == OP_SAVE);
+        restore_open <= (op_request.kind == OP_RESTORE);
+        spill_first  <= op_request.row;
+        spill_rows   <= op_request.count;
       end else if (op_done) begin
-        spill_open <= 1'b0;
-        fill_open  <= 1'b0;
+        spill_open   <= 1'b0;
+        fill_open    <= 1'b0;
+        save_open    <= 1'b0;
+        restore_open <= 1'b0;
       end
       if (op_take && op_request.kind == OP_SPILL) begin
         reads_left <= spill_reads;
-      end else if (rd_fire[SPILL_READER] && reads_left != '0) begin
+      end else if (bank_read && reads_left != '0) begin
         reads_left <= reads_left - 1'b1;
       end
-      answers_left <= answers_left + 2'(rd_fire[SPILL_READER]) - 2'(rsp_valid[SPILL_READER]);
+      answers_left <= answers_left + 2'(bank_read) - 2'(bank_answer);
+      bank_reads   <= {bank_reads[LATENCY-2:0], bank_read};
     end
   end
 
@@ -322,31 +343,84 @@ module sn_spm_chk #(
       spill_owned |-> !(kv_fire_owned && !kv_waiting_owned));
 
   a_spill_f_store_before_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_fire[SPILL_READER] |-> f_store_waiting == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_read |-> f_store_waiting == '0);
 
   a_spill_kv_store_before_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_fire[SPILL_READER] |-> !kv_waiting_owned);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_read |-> !kv_waiting_owned);
 
   a_spill_done_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n) (op_done && spill_open) |-> !spill_owned);
 
   a_spill_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_fire[SPILL_READER] |-> read_owned);
+  assert property (@(posedge clk) disable iff (!rst_n) bank_read |-> read_owned);
+
+  // Save and restore ownership of X. The spill's read port and the fill's
+  // write port reach X only for an open save or restore and inside its rows,
+  // and they leave the K/V arrays alone meanwhile. No client reaches X
+  // either, because a restore write cannot wait.
+  logic x_read;
+  logic x_write;
+  logic fill_bank_write;
+  logic [FILL_WRITER-1:0] client_x_write;
+  logic [SPILL_READER-1:0] client_x_read;
+
+  assign x_read = rd_fire[SPILL_READER] && (rd_target[SPILL_READER] == TARGET_X);
+  assign x_write = wr_fire[FILL_WRITER] && (wr_target[FILL_WRITER] == TARGET_X);
+  assign fill_bank_write = wr_fire[FILL_WRITER] && (wr_target[FILL_WRITER] == TARGET_KV);
+
+  always_comb begin
+    for (int port = 0; port < SPILL_READER; port++) begin
+      client_x_read[port] = rd_fire[port] && (rd_target[port] == TARGET_X);
+    end
+    for (int port = 0; port < FILL_WRITER; port++) begin
+      client_x_write[port] = wr_fire[port] && (wr_target[port] == TARGET_X);
+    end
+  end
+
+  a_save_x_read :
+  assert property (@(posedge clk) disable iff (!rst_n) x_read |-> save_open && in_rows(
+      rd_row[SPILL_READER], spill_first, spill_rows
+  ));
+
+  a_restore_x_write :
+  assert property (@(posedge clk) disable iff (!rst_n) x_write |-> restore_open && in_rows(
+      wr_row[FILL_WRITER], spill_first, spill_rows
+  ));
+
+  a_save_bank_excluded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (save_open || restore_open) |-> !bank_read && !fill_bank_write);
+
+  a_save_clients_excluded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (save_open || restore_open) |-> (client_x_read == '0) && (client_x_write == '0));
+
+  // Every done closes exactly one open operation
+  a_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_done |-> (spill_open || fill_open || save_open || restore_open) && !op_take);
 
   // Client rules the formal proof of the above assumes, kept by sn_cmd at
   // the ports of sn_spm
   a_client_one_op :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !spill_open && !fill_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid |-> !spill_open && !fill_open && !save_open && !restore_open);
 
   a_client_op_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid |-> (op_request.kind == OP_SPILL || op_request.kind == OP_FILL) &&
-      (op_request.count != '0) && (int'(op_request.row) + int'(op_request.count) <= C_CAP) &&
-      (heads != '0) && (int'(heads) <= H_CAP));
+      op_valid |-> (op_request.kind == OP_SPILL || op_request.kind == OP_FILL ||
+      op_request.kind == OP_SAVE || op_request.kind == OP_RESTORE) && (op_request.count != '0) &&
+      (int'(op_request.row) + int'(op_request.count) <= C_CAP) && (heads != '0) &&
+      (int'(heads) <= H_CAP));
+
+  a_client_save_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && (op_request.kind == OP_SAVE || op_request.kind == OP_RESTORE)) |->
+      (int'(op_request.count) <= BLOCK_MAX));
 
   a_client_heads_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (spill_open || fill_open) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (spill_open || fill_open || save_open || restore_open) |-> $stable(
       heads
   ));
 

@@ -34,9 +34,11 @@ rtl/spm/sn_spm_vec.sv
 rtl/spm/sn_spm_code.sv
 rtl/spm/sn_spm_kv.sv
 rtl/spm/sn_spm_spill.sv
+rtl/spm/sn_spm_save.sv
 rtl/spm/sn_spm_arb.sv
 rtl/spm/sn_spm.sv
 rtl/spm/sn_spm_chk.sv
 rtl/spm/sn_spm_spill_chk.sv
+rtl/spm/sn_spm_save_chk.sv
 dv/unit/spm/spm_env.sv
 dv/unit/spm/tb_spm.sv

@@ -7,6 +7,9 @@ module spm_env #(
     parameter int SPILL_HEADS_A = H_CAP,
     parameter int SPILL_HEADS_B = H_CAP,
     parameter int SPILL_RECORDS = 5,
+    parameter int SAVE_HEADS_A = H_CAP,
+    parameter int SAVE_HEADS_B = H_CAP,
+    parameter int SAVE_ROWS = 8,
     parameter string NAME = "cut"
 ) (
     input  logic clk,
@@ -736,7 +739,10 @@ module spm_env #(
   logic [7:0] cache[int unsigned];
   bit written[int unsigned];
   int wr_ready_pct;
+  int wr_request_pct;
   int rd_gap_pct;
+  int rd_beats_sent;
+  int rd_err_beat;
 
   assign done = spill_done;
 
@@ -790,7 +796,7 @@ module spm_env #(
         if (dma_wr.data_last) open = 1'b0;
       end
       wr_open <= open;
-      dma_wr.req_ready <= !open && chance(50);
+      dma_wr.req_ready <= !open && chance(wr_request_pct);
       dma_wr.data_ready <= open && chance(wr_ready_pct);
     end
   end
@@ -834,6 +840,8 @@ module spm_env #(
         end
         dma_rd.data_valid <= 1'b1;
         dma_rd.data <= beat;
+        dma_rd.data_err <= (rd_beats_sent == rd_err_beat);
+        rd_beats_sent <= rd_beats_sent + 1;
         dma_rd.data_last <= (4 * (reads[0].beat + 1) >= reads[0].words);
         if (4 * (reads[0].beat + 1) >= reads[0].words) void'(reads.pop_front());
         else reads[0].beat++;
@@ -891,12 +899,14 @@ module spm_env #(
     kv_wr.valid <= 1'b0;
   endtask
 
-  task automatic issue(input op_kind_e kind, input int layer, input int row, input int count);
+  task automatic issue(input op_kind_e kind, input int layer, input int row, input int count,
+                       input logic [31:0] addr = '0);
     op.op <= '0;
     op.op.kind <= kind;
     op.op.layer <= LAYER_W'(layer);
     op.op.row <= POS_W'(row);
     op.op.count <= BCOUNT_W'(count);
+    op.op.addr <= addr;
     op.valid <= 1'b1;
     do @(posedge clk); while (!op.ready);
     op.valid <= 1'b0;
@@ -909,7 +919,7 @@ module spm_env #(
     do begin
       @(posedge clk);
       waited++;
-      if (waited > limit) $fatal(1, "%s: spill or fill not done after %0d cycles", NAME, limit);
+      if (waited > limit) $fatal(1, "%s: operation not done after %0d cycles", NAME, limit);
     end while (!op.done);
   endtask
 
@@ -1096,6 +1106,281 @@ module spm_env #(
     $display("%s: spill and fill at H %0d, %0d records", NAME, heads, count);
   endtask
 
+  // Save and restore of X rows against the memory model. The save area
+  // image is packed here bit by bit, independently of the design's packer.
+  localparam logic [31:0] SAVE_BASE = 32'h0040_0000;
+
+  logic [159:0] x_image[C_CAP][D_WORDS];
+  logic [159:0] saved_x[C_CAP][D_WORDS];
+
+  function automatic int unsigned save_row_addr(input int heads, input int row);
+    return SAVE_BASE + 32'(row * 80 * heads);
+  endfunction
+
+  // Value i of a row holds bits 20 i to 20 i + 19 of the row's stream
+  function automatic logic [7:0] saved_byte(input int row, input int k);
+    logic [7:0] result;
+    for (int b = 0; b < 8; b++) begin
+      int stream_bit;
+      int index;
+      logic [159:0] word;
+      stream_bit = 8 * k + b;
+      index = stream_bit / 20;
+      word = saved_x[row][index/8];
+      result[b] = word[20*(index%8)+stream_bit%20];
+    end
+    return result;
+  endfunction
+
+  // Random words into every word of the rows, through the head's port
+  task automatic load_x(input int first, input int last);
+    for (int r = first; r <= last; r++) begin
+      for (int w = 0; w < D_WORDS; w++) begin
+        logic [159:0] data;
+        data = rand160();
+        x_image[r][w] = data;
+        vec_wr_head.valid  <= 1'b1;
+        vec_wr_head.region <= VREG_X;
+        vec_wr_head.row    <= POS_W'(r);
+        vec_wr_head.word   <= VWORD_W'(w);
+        vec_wr_head.data   <= data;
+        do @(posedge clk); while (!vec_wr_head.ready);
+      end
+    end
+    vec_wr_head.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic keep_saved(input int first, input int last);
+    for (int r = first; r <= last; r++) begin
+      for (int w = 0; w < D_WORDS; w++) saved_x[r][w] = x_image[r][w];
+    end
+  endtask
+
+  // The words a restore brought back, for the image and the model
+  task automatic take_restored(input int first, input int row_words, input int words);
+    for (int g = 0; g < words; g++) begin
+      int r;
+      int w;
+      r = first + g / row_words;
+      w = g % row_words;
+      x_image[r][w] = saved_x[r][w];
+      x_mem[r][w] = saved_x[r][w];
+      x_known[r][w] = 1;
+    end
+  endtask
+
+  // Every byte of the saved rows, and nothing else written
+  task automatic check_save_area(input int heads, input int first, input int count);
+    for (int r = first; r < first + count; r++) begin
+      int unsigned base;
+      base = save_row_addr(heads, r);
+      for (int k = 0; k < 80 * heads; k++) begin
+        logic [7:0] want;
+        want = saved_byte(r, k);
+        if (!written[base+k] || cache[base+k] !== want)
+          $fatal(
+              1,
+              "%s: H %0d saved row %0d byte %0d is %h, want %h",
+              NAME,
+              heads,
+              r,
+              k,
+              cache[base+k],
+              want
+          );
+      end
+    end
+    if (written.size() != count * 80 * heads)
+      $fatal(1, "%s: %0d bytes saved, %0d expected", NAME, written.size(), count * 80 * heads);
+    checks++;
+  endtask
+
+  // Every word of the rows through the norm's read port
+  task automatic check_x(input int first, input int last);
+    for (int r = first; r <= last; r++) begin
+      for (int w = 0; w < D_WORDS; w++) begin
+        vec_rd_nrm.req_valid  <= 1'b1;
+        vec_rd_nrm.req_region <= VREG_X;
+        vec_rd_nrm.req_row    <= POS_W'(r);
+        vec_rd_nrm.req_word   <= VWORD_W'(w);
+        do @(posedge clk); while (!vec_rd_nrm.req_ready);
+        vec_rd_nrm.req_valid <= 1'b0;
+        do @(posedge clk); while (!vec_rd_nrm.rsp_valid);
+        if (160'(vec_rd_nrm.rsp_data) !== x_image[r][w])
+          $fatal(
+              1,
+              "%s: X row %0d word %0d is %h, want %h",
+              NAME,
+              r,
+              w,
+              vec_rd_nrm.rsp_data,
+              x_image[r][w]
+          );
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic save_rows(input int heads, input int first, input int count);
+    int requested;
+    written.delete();
+    cache.delete();
+    requested = wr_requests;
+    issue(OP_SAVE, 0, first, count, SAVE_BASE);
+    wait_op(200000);
+    if (wr_open || wr_requests - requested != count)
+      $fatal(
+          1, "%s: save done with %0d of %0d rows requested", NAME, wr_requests - requested, count
+      );
+    check_save_area(heads, first, count);
+  endtask
+
+  // Save with backpressure, overwrite X, restore with gaps in the read data.
+  // The rows around the operation and the words past 4 H must not change.
+  task automatic save_and_restore(input int heads, input int first, input int count);
+    int low;
+    int high;
+    set_job(heads);
+    low  = (first > 0) ? first - 1 : first;
+    high = (first + count < C_CAP) ? first + count : first + count - 1;
+
+    load_x(low, high);
+    keep_saved(low, high);
+    wr_ready_pct = 40;
+    save_rows(heads, first, count);
+
+    load_x(low, high);
+    rd_gap_pct = 30;
+    issue(OP_RESTORE, 0, first, count, SAVE_BASE);
+    wait_op(200000);
+    rd_gap_pct = 0;
+    take_restored(first, 4 * heads, 4 * heads * count);
+    check_x(low, high);
+    $display("%s: save and restore at H %0d, rows %0d to %0d", NAME, heads, first,
+             first + count - 1);
+  endtask
+
+  task automatic time_op(input int limit, output int waited);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "%s: operation not done after %0d cycles", NAME, limit);
+    end while (!op.done);
+  endtask
+
+  // With no backpressure a row takes 5 H cycles on the bus. A save may lose
+  // one more cycle between rows, while sn_dma takes the next request.
+  task automatic save_rate(input int heads, input int count);
+    int cycles;
+    int limit;
+    set_job(heads);
+    load_x(0, count - 1);
+    keep_saved(0, count - 1);
+    written.delete();
+    cache.delete();
+    wr_ready_pct   = 100;
+    wr_request_pct = 100;
+    issue(OP_SAVE, 0, 0, count, SAVE_BASE);
+    time_op(200000, cycles);
+    limit = count * (5 * heads + 2) + 40;
+    if (cycles > limit)
+      $fatal(
+          1,
+          "%s: save of %0d rows at H %0d took %0d cycles, limit %0d",
+          NAME,
+          count,
+          heads,
+          cycles,
+          limit
+      );
+    check_save_area(heads, 0, count);
+    $display("%s: save of %0d rows at H %0d in %0d cycles", NAME, count, heads, cycles);
+
+    load_x(0, count - 1);
+    rd_gap_pct = 0;
+    issue(OP_RESTORE, 0, 0, count, SAVE_BASE);
+    time_op(200000, cycles);
+    limit = count * 5 * heads + 60;
+    if (cycles > limit)
+      $fatal(
+          1,
+          "%s: restore of %0d rows at H %0d took %0d cycles, limit %0d",
+          NAME,
+          count,
+          heads,
+          cycles,
+          limit
+      );
+    take_restored(0, 4 * heads, 4 * heads * count);
+    check_x(0, count - 1);
+    $display("%s: restore of %0d rows at H %0d in %0d cycles", NAME, count, heads, cycles);
+    wr_request_pct = 50;
+  endtask
+
+  // Flush in the middle of a save and of a restore, then each one whole
+  task automatic save_flush(input int heads, input int count);
+    set_job(heads);
+    load_x(0, count - 1);
+    keep_saved(0, count - 1);
+    wr_ready_pct = 20;
+    issue(OP_SAVE, 0, 0, count, SAVE_BASE);
+    repeat (30) @(posedge clk);
+    pulse_flush();
+    wr_ready_pct = 60;
+    save_rows(heads, 0, count);
+
+    load_x(0, count - 1);
+    rd_gap_pct = 10;
+    issue(OP_RESTORE, 0, 0, count, SAVE_BASE);
+    repeat (25) @(posedge clk);
+    pulse_flush();
+    issue(OP_RESTORE, 0, 0, count, SAVE_BASE);
+    wait_op(200000);
+    rd_gap_pct = 0;
+    take_restored(0, 4 * heads, 4 * heads * count);
+    check_x(0, count - 1);
+    $display("%s: save and restore flushed at H %0d", NAME, heads);
+  endtask
+
+  // A bus error on one beat of a restore. The unit raises no fault, the
+  // words completed before the bad beat are restored and no later word is
+  // written, and done still comes.
+  task automatic restore_error(input int heads, input int count);
+    int bad_beat;
+    int good_words;
+    int waited;
+    set_job(heads);
+    load_x(0, count - 1);
+    keep_saved(0, count - 1);
+    wr_ready_pct = 100;
+    save_rows(heads, 0, count);
+
+    load_x(0, count - 1);
+    bad_beat = 5 * heads + 2;
+    rd_err_beat = rd_beats_sent + bad_beat;
+    issue(OP_RESTORE, 0, 0, count, SAVE_BASE);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (op.fault) $fatal(1, "%s: restore raised a fault", NAME);
+      if (waited > 200000) $fatal(1, "%s: restore with a bus error not done", NAME);
+    end while (!op.done);
+    rd_err_beat = -1;
+
+    // Word g ends in beat (5 g + 4) / 4 of the stream
+    good_words  = 0;
+    for (int g = 0; g < 4 * heads * count; g++) begin
+      if ((5 * g + 4) / 4 < bad_beat) good_words = g + 1;
+    end
+    take_restored(0, 4 * heads, good_words);
+    check_x(0, count - 1);
+    pulse_flush();
+    $display("%s: restore with a bus error at H %0d", NAME, heads);
+  endtask
+
   initial begin
     spill_phase = 1'b0;
     spill_done = 1'b0;
@@ -1105,13 +1390,24 @@ module spm_env #(
     op.op = '0;
     wr_requests = 0;
     wr_ready_pct = 50;
+    wr_request_pct = 50;
     rd_gap_pct = 0;
+    rd_beats_sent = 0;
+    rd_err_beat = -1;
     clock = 0;
     wait (phase == PH_DONE);
     @(posedge clk);
     spill_phase = 1'b1;
     spill_and_fill(SPILL_HEADS_A, SPILL_RECORDS);
     spill_and_fill(SPILL_HEADS_B, SPILL_RECORDS);
+    save_and_restore(SAVE_HEADS_A, C_CAP - 1, 1);
+    save_and_restore(SAVE_HEADS_A, C_CAP - SAVE_ROWS - 2, SAVE_ROWS);
+    save_and_restore(SAVE_HEADS_B, 0, 1);
+    save_and_restore(SAVE_HEADS_B, 1, SAVE_ROWS);
+    save_rate(SAVE_HEADS_A, 4);
+    save_rate(SAVE_HEADS_B, 4);
+    save_flush(SAVE_HEADS_A, SAVE_ROWS);
+    restore_error(SAVE_HEADS_B, 3);
     spill_done = 1'b1;
   end
 

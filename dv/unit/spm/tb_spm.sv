@@ -21,6 +21,9 @@ module tb_spm;
       .RANDOM_CYCLES(20000),
       .SPILL_HEADS_A(3),
       .SPILL_HEADS_B(4),
+      .SAVE_HEADS_A(3),
+      .SAVE_HEADS_B(4),
+      .SAVE_ROWS(24),
       .NAME("cut")
   ) u_cut (
       .clk(clk),
@@ -37,6 +40,9 @@ module tb_spm;
       .SPILL_HEADS_A(16),
       .SPILL_HEADS_B(5),
       .SPILL_RECORDS(9),
+      .SAVE_HEADS_A(16),
+      .SAVE_HEADS_B(3),
+      .SAVE_ROWS(64),
       .NAME("full")
   ) u_full (
       .clk(clk),
@@ -53,6 +59,9 @@ module tb_spm;
       .RANDOM_CYCLES(5000),
       .SPILL_HEADS_A(1),
       .SPILL_HEADS_B(2),
+      .SAVE_HEADS_A(1),
+      .SAVE_HEADS_B(2),
+      .SAVE_ROWS(8),
       .NAME("wide")
   ) u_wide (
       .clk(clk),
