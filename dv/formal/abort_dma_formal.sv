@@ -43,6 +43,8 @@ module abort_dma_formal
   sn_dma_wr_if wr_cmd ();
   sn_dma_wr_if wr_head ();
   sn_dma_wr_if wr_spm ();
+  sn_dma_rd_if rd_ring ();
+  sn_dma_wr_if wr_ring ();
 
   logic [3:0] m_axi_awid;
   logic [31:0] m_axi_awaddr;
@@ -122,9 +124,11 @@ module abort_dma_formal
       .rd_wld(rd_wld.dma),
       .rd_head(rd_head.dma),
       .rd_spm(rd_spm.dma),
+      .rd_ring(rd_ring.dma),
       .wr_cmd(wr_cmd.dma),
       .wr_head(wr_head.dma),
-      .wr_spm(wr_spm.dma)
+      .wr_spm(wr_spm.dma),
+      .wr_ring(wr_ring.dma)
   );
 
   abort_slave #(
@@ -223,6 +227,18 @@ module abort_dma_formal
   assign wr_spm.data = '0;
   assign wr_spm.strb = '1;
   assign wr_spm.data_last = 1'b0;
+
+  // sn_cmd keeps ring transfers clear of a flush, so the ring clients stay quiet
+  assign rd_ring.req_valid = 1'b0;
+  assign rd_ring.req_addr = '0;
+  assign rd_ring.req_words = '0;
+  assign wr_ring.req_valid = 1'b0;
+  assign wr_ring.req_addr = '0;
+  assign wr_ring.req_beats = '0;
+  assign wr_ring.data_valid = 1'b0;
+  assign wr_ring.data = '0;
+  assign wr_ring.strb = '0;
+  assign wr_ring.data_last = 1'b0;
 
   assume property (@(posedge clk) rst_n == started);
 

@@ -69,6 +69,7 @@ module dma_rd_formal
       .beat_data(),
       .beat_err(beat_err),
       .err(err),
+      .ring_err(),
       .err_code(),
       .err_addr(),
       .rd_beat(),

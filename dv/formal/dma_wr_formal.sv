@@ -76,10 +76,12 @@ module dma_wr_formal
       .b_valid(b_valid),
       .b_resp(b_resp),
       .err(),
+      .ring_err(),
       .err_code(),
       .err_addr(),
       .resp_token(resp_token),
       .resp_row(resp_row),
+      .resp_ring(),
       .resp_last(),
       .resp_ok(resp_ok),
       .wr_beat(),
@@ -428,7 +430,7 @@ module dma_wr_formal
   end
 
   for (genvar i = 0; i < 16; i++) begin : g_wlen_entry
-    assign wlen_entry[i] = dut.u_wlen.mem[i];
+    assign wlen_entry[i] = dut.u_wlen.mem[i][3:0];
   end
 
   logic [PIPE_W-1:0] pipe_beats;

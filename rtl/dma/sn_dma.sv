@@ -3,7 +3,9 @@
 // stream to its request's word offset. Writes go through sn_dma_wr. Here we
 // flatten the client interfaces, fix the constant AXI fields, merge response
 // errors and hold every valid and ready low during reset. Every head write is
-// one logits row, and a cmd write is a token write while sn_cmd says so.
+// one logits row, and a cmd write is a token write while sn_cmd says so. The
+// ring clients (descriptor reads and status writes of both rings) are served
+// ahead of the job clients, and their errors are merged apart onto ring_err.
 module sn_dma
   import sn_pkg::*;
 #(
@@ -64,24 +66,26 @@ module sn_dma
     sn_dma_rd_if.dma rd_wld,
     sn_dma_rd_if.dma rd_head,
     sn_dma_rd_if.dma rd_spm,
+    sn_dma_rd_if.dma rd_ring,
 
     // Write clients
     sn_dma_wr_if.dma wr_cmd,
     sn_dma_wr_if.dma wr_head,
-    sn_dma_wr_if.dma wr_spm
+    sn_dma_wr_if.dma wr_spm,
+    sn_dma_wr_if.dma wr_ring
 );
 
-  localparam int RD_CLIENTS = 4;
-  localparam int WR_CLIENTS = 3;
+  localparam int RD_CLIENTS = 5;
+  localparam int WR_CLIENTS = 4;
   localparam int RD_CLIENT_W = $clog2(RD_CLIENTS);
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
-  localparam logic [2:0] ROW_CLIENTS = 3'b010;
+  localparam logic [WR_CLIENTS-1:0] ROW_CLIENTS = 4'b0010;
 
   logic flush;
 
-  // Flattened read clients, index 0 cmd, 1 wld, 2 head, 3 spm
+  // Flattened read clients, index 0 cmd, 1 wld, 2 head, 3 spm, 4 ring
   logic [RD_CLIENTS-1:0] rd_req_valid;
   logic [RD_CLIENTS-1:0] rd_req_ready;
   logic [RD_CLIENTS-1:0][ADDR_W-1:0] rd_req_addr;
@@ -91,7 +95,7 @@ module sn_dma
   logic [RD_CLIENTS-1:0] rd_data_last;
   logic [RD_CLIENTS-1:0] rd_data_err;
 
-  // Flattened write clients, index 0 cmd, 1 head, 2 spm
+  // Flattened write clients, index 0 cmd, 1 head, 2 spm, 3 ring
   logic [WR_CLIENTS-1:0] wr_req_valid;
   logic [WR_CLIENTS-1:0] wr_req_ready;
   logic [WR_CLIENTS-1:0][ADDR_W-1:0] wr_req_addr;
@@ -115,8 +119,10 @@ module sn_dma
   logic [BEAT_W-1:0] beat_data;
   logic beat_err;
   logic rd_err;
+  logic rd_ring_err;
   code_e rd_err_code;
   logic [ADDR_W-1:0] rd_err_addr;
+  logic rd_unit_idle;
   logic rd_path_idle;
   logic realign_idle;
 
@@ -124,9 +130,13 @@ module sn_dma
   logic aw_valid;
   logic w_valid;
   logic wr_err;
+  logic wr_ring_err;
   code_e wr_err_code;
   logic [ADDR_W-1:0] wr_err_addr;
+  logic wr_unit_idle;
   logic wr_path_idle;
+  logic wr_ring_resp;
+  logic wr_resp_ok;
 
   // Error merge
   logic err_q;
@@ -136,14 +146,27 @@ module sn_dma
   code_e wr_hold_code;
   logic [ADDR_W-1:0] wr_hold_addr;
 
+  // Ring error merge
+  logic ring_err_q;
+  code_e ring_err_code_q;
+  logic ring_hold_valid;
+  code_e ring_hold_code;
+  logic ring_quiet;
+
   logic unused_inputs;
 
   assign flush = ctl.flush;
 
   // Client flattening
-  assign rd_req_valid = {rd_spm.req_valid, rd_head.req_valid, rd_wld.req_valid, rd_cmd.req_valid};
-  assign rd_req_addr = {rd_spm.req_addr, rd_head.req_addr, rd_wld.req_addr, rd_cmd.req_addr};
-  assign rd_req_words = {rd_spm.req_words, rd_head.req_words, rd_wld.req_words, rd_cmd.req_words};
+  assign rd_req_valid = {
+    rd_ring.req_valid, rd_spm.req_valid, rd_head.req_valid, rd_wld.req_valid, rd_cmd.req_valid
+  };
+  assign rd_req_addr = {
+    rd_ring.req_addr, rd_spm.req_addr, rd_head.req_addr, rd_wld.req_addr, rd_cmd.req_addr
+  };
+  assign rd_req_words = {
+    rd_ring.req_words, rd_spm.req_words, rd_head.req_words, rd_wld.req_words, rd_cmd.req_words
+  };
 
   assign rd_cmd.req_ready = rd_req_ready[0];
   assign rd_cmd.data_valid = rd_data_valid[0];
@@ -169,15 +192,23 @@ module sn_dma
   assign rd_spm.data_last = rd_data_last[3];
   assign rd_spm.data_err = rd_data_err[3];
 
-  assign wr_req_valid = {wr_spm.req_valid, wr_head.req_valid, wr_cmd.req_valid};
-  assign wr_req_addr = {wr_spm.req_addr, wr_head.req_addr, wr_cmd.req_addr};
-  assign wr_req_beats = {wr_spm.req_beats, wr_head.req_beats, wr_cmd.req_beats};
-  assign wr_data_valid = {wr_spm.data_valid, wr_head.data_valid, wr_cmd.data_valid};
-  assign wr_data = {wr_spm.data, wr_head.data, wr_cmd.data};
-  assign wr_strb = {wr_spm.strb, wr_head.strb, wr_cmd.strb};
-  assign wr_data_last = {wr_spm.data_last, wr_head.data_last, wr_cmd.data_last};
+  assign rd_ring.req_ready = rd_req_ready[4];
+  assign rd_ring.data_valid = rd_data_valid[4];
+  assign rd_ring.data = rd_data[4];
+  assign rd_ring.data_last = rd_data_last[4];
+  assign rd_ring.data_err = rd_data_err[4];
 
-  assign wr_req_token = {2'b00, ctl.wr_token};
+  assign wr_req_valid = {wr_ring.req_valid, wr_spm.req_valid, wr_head.req_valid, wr_cmd.req_valid};
+  assign wr_req_addr = {wr_ring.req_addr, wr_spm.req_addr, wr_head.req_addr, wr_cmd.req_addr};
+  assign wr_req_beats = {wr_ring.req_beats, wr_spm.req_beats, wr_head.req_beats, wr_cmd.req_beats};
+  assign wr_data_valid = {
+    wr_ring.data_valid, wr_spm.data_valid, wr_head.data_valid, wr_cmd.data_valid
+  };
+  assign wr_data = {wr_ring.data, wr_spm.data, wr_head.data, wr_cmd.data};
+  assign wr_strb = {wr_ring.strb, wr_spm.strb, wr_head.strb, wr_cmd.strb};
+  assign wr_data_last = {wr_ring.data_last, wr_spm.data_last, wr_head.data_last, wr_cmd.data_last};
+
+  assign wr_req_token = {3'b000, ctl.wr_token};
 
   assign wr_cmd.req_ready = wr_req_ready[0];
   assign wr_cmd.data_ready = wr_data_ready[0];
@@ -185,11 +216,14 @@ module sn_dma
   assign wr_head.data_ready = wr_data_ready[1];
   assign wr_spm.req_ready = wr_req_ready[2];
   assign wr_spm.data_ready = wr_data_ready[2];
+  assign wr_ring.req_ready = wr_req_ready[3];
+  assign wr_ring.data_ready = wr_data_ready[3];
 
   // Read path
   sn_dma_rd #(
       .CLIENTS(RD_CLIENTS),
-      .BUILT_WORDS(BUILT_WORDS)
+      .BUILT_WORDS(BUILT_WORDS),
+      .HAS_RING(1'b1)
   ) u_rd (
       .clk(clk),
       .rst_n(rst_n),
@@ -216,10 +250,11 @@ module sn_dma
       .beat_data(beat_data),
       .beat_err(beat_err),
       .err(rd_err),
+      .ring_err(rd_ring_err),
       .err_code(rd_err_code),
       .err_addr(rd_err_addr),
       .rd_beat(perf.rd_beat),
-      .idle(rd_path_idle)
+      .idle(rd_unit_idle)
   );
 
   sn_dma_realign #(
@@ -248,7 +283,8 @@ module sn_dma
   // Write path
   sn_dma_wr #(
       .CLIENTS(WR_CLIENTS),
-      .BUILT_WORDS(BUILT_WORDS)
+      .BUILT_WORDS(BUILT_WORDS),
+      .HAS_RING(1'b1)
   ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
@@ -275,14 +311,16 @@ module sn_dma
       .b_valid(m_axi_bvalid && rst_n),
       .b_resp(m_axi_bresp),
       .err(wr_err),
+      .ring_err(wr_ring_err),
       .err_code(wr_err_code),
       .err_addr(wr_err_addr),
       .resp_token(ctl.resp_token),
       .resp_row(ctl.resp_row),
+      .resp_ring(wr_ring_resp),
       .resp_last(ctl.resp_last),
-      .resp_ok(ctl.resp_ok),
+      .resp_ok(wr_resp_ok),
       .wr_beat(perf.wr_beat),
-      .idle(wr_path_idle)
+      .idle(wr_unit_idle)
   );
 
   // Constant AXI fields
@@ -350,6 +388,53 @@ module sn_dma
   assign ctl.err = err_q;
   assign ctl.err_code = err_code_q;
   assign ctl.err_addr = err_addr_q;
+  assign ctl.resp_ok = wr_resp_ok;
+
+  // Ring error merge, built like the one above. A read error goes first and a
+  // write error of the same cycle follows one cycle later. Each ring client
+  // has one transfer open at a time, so no third error can meet them here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_err_q <= 1'b0;
+      ring_hold_valid <= 1'b0;
+    end else begin
+      ring_err_q <= rd_ring_err || wr_ring_err || ring_hold_valid;
+      if (rd_ring_err) begin
+        if (wr_ring_err && !ring_hold_valid) begin
+          ring_hold_valid <= 1'b1;
+        end
+      end else if (ring_hold_valid) begin
+        ring_hold_valid <= wr_ring_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_ring_err) begin
+      ring_err_code_q <= rd_err_code;
+      if (wr_ring_err && !ring_hold_valid) begin
+        ring_hold_code <= wr_err_code;
+      end
+    end else if (ring_hold_valid) begin
+      ring_err_code_q <= ring_hold_code;
+      if (wr_ring_err) begin
+        ring_hold_code <= wr_err_code;
+      end
+    end else if (wr_ring_err) begin
+      ring_err_code_q <= wr_err_code;
+    end
+  end
+
+  assign ctl.ring_err = ring_err_q;
+  assign ctl.ring_err_code = ring_err_code_q;
+  assign ctl.ring_wr_resp = wr_ring_resp;
+  assign ctl.ring_wr_ok = wr_resp_ok;
+
+  // Ring errors keep both directions busy until they are out, as job errors do
+  assign ring_quiet = !ring_err_q && !ring_hold_valid;
+  assign rd_path_idle = rd_unit_idle && ring_quiet;
+  assign wr_path_idle = wr_unit_idle && ring_quiet;
+
   assign ctl.rd_idle = rd_path_idle && realign_idle && !err_q;
   assign ctl.wr_idle = wr_path_idle && !wr_hold_valid && !err_q;
 

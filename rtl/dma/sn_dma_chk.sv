@@ -1,7 +1,12 @@
 // Assertions for sn_dma: AXI handshakes, burst shape and client beat counts
 module sn_dma_chk
   import sn_pkg::*;
-(
+#(
+    localparam int RD_CLIENTS = 5,
+    localparam int WR_CLIENTS = 4,
+    localparam int RD_RING = RD_CLIENTS - 1,
+    localparam int WR_RING = WR_CLIENTS - 1
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -37,18 +42,26 @@ module sn_dma_chk
     input logic m_axi_rready,
     input logic [1:0] m_axi_rresp,
 
-    input logic [3:0] rd_req_valid,
-    input logic [3:0] rd_req_ready,
-    input logic [3:0][DMA_WORDS_W-1:0] rd_req_words,
-    input logic [3:0] rd_data_valid,
-    input logic [3:0] rd_data_last,
+    input logic [RD_CLIENTS-1:0] rd_req_valid,
+    input logic [RD_CLIENTS-1:0] rd_req_ready,
+    input logic [RD_CLIENTS-1:0][DMA_WORDS_W-1:0] rd_req_words,
+    input logic [RD_CLIENTS-1:0] rd_data_valid,
+    input logic [RD_CLIENTS-1:0] rd_data_last,
 
-    input logic [2:0] wr_req_valid,
-    input logic [2:0] wr_req_ready,
-    input logic [2:0][DMA_BEATS_W-1:0] wr_req_beats,
-    input logic [2:0] wr_data_valid,
-    input logic [2:0] wr_data_ready,
-    input logic [2:0] wr_data_last
+    input logic [WR_CLIENTS-1:0] wr_req_valid,
+    input logic [WR_CLIENTS-1:0] wr_req_ready,
+    input logic [WR_CLIENTS-1:0][DMA_BEATS_W-1:0] wr_req_beats,
+    input logic [WR_CLIENTS-1:0] wr_data_valid,
+    input logic [WR_CLIENTS-1:0] wr_data_ready,
+    input logic [WR_CLIENTS-1:0] wr_data_last,
+
+    input logic rd_err,
+    input logic rd_ring_err,
+    input logic wr_err,
+    input logic wr_ring_err,
+    input logic wr_ring_resp,
+    input logic ring_err_q,
+    input logic ring_hold_valid
 );
 
   localparam int OUTSTANDING_MAX = 16;
@@ -69,10 +82,10 @@ module sn_dma_chk
   logic [5:0] len_count;
   logic [3:0] w_index;
 
-  logic [3:0][OPEN_W-1:0] rd_beats_open;
-  logic [3:0][OPEN_W-1:0] rd_reqs_open;
-  logic [3:0][OPEN_W-1:0] rd_beats_new;
-  logic [2:0][OPEN_W-1:0] wr_beats_open;
+  logic [RD_CLIENTS-1:0][OPEN_W-1:0] rd_beats_open;
+  logic [RD_CLIENTS-1:0][OPEN_W-1:0] rd_reqs_open;
+  logic [RD_CLIENTS-1:0][OPEN_W-1:0] rd_beats_new;
+  logic [WR_CLIENTS-1:0][OPEN_W-1:0] wr_beats_open;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign aw_take = m_axi_awvalid && m_axi_awready;
@@ -177,7 +190,7 @@ module sn_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) len_count < 6'(LEN_SLOTS));
 
   // Client beats only against open requests
-  for (genvar c = 0; c < 4; c++) begin : g_rd_client
+  for (genvar c = 0; c < RD_CLIENTS; c++) begin : g_rd_client
     assign rd_beats_new[c] = (rd_req_valid[c] && rd_req_ready[c]) ?
         ((OPEN_W'(rd_req_words[c]) + OPEN_W'(3)) >> 2) : '0;
 
@@ -205,7 +218,7 @@ module sn_dma_chk
         (rd_req_words[c] != '0));
   end
 
-  for (genvar c = 0; c < 3; c++) begin : g_wr_client
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_wr_client
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
         wr_beats_open[c] <= '0;
@@ -229,8 +242,62 @@ module sn_dma_chk
         (wr_req_beats[c] != '0));
   end
 
+  // The ring beat has its own holding register, so only job clients share the collector
   a_wr_one_client :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_data_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_data_ready[WR_RING-1:0]));
+
+  // Ring clients. sn_cmd keeps every ring transfer clear of a flush: none is
+  // taken in the flush cycle and none is open when the flush rises, apart
+  // from the last beat or response report that closes it in that cycle.
+  logic [OPEN_W-1:0] ring_wr_open;
+  logic ring_rd_closing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_wr_open <= '0;
+    end else begin
+      ring_wr_open <= ring_wr_open + OPEN_W'(wr_req_valid[WR_RING] && wr_req_ready[WR_RING]) -
+          OPEN_W'(wr_ring_resp);
+    end
+  end
+
+  assign ring_rd_closing = rd_data_valid[RD_RING] && rd_data_last[RD_RING];
+
+  a_ring_rd_no_flush_take :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |->
+      !(rd_req_valid[RD_RING] && rd_req_ready[RD_RING]));
+
+  a_ring_wr_no_flush_take :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |->
+      !(wr_req_valid[WR_RING] && wr_req_ready[WR_RING]));
+
+  a_ring_rd_clear_at_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |->
+      (rd_reqs_open[RD_RING] == OPEN_W'(ring_rd_closing)));
+
+  a_ring_wr_clear_at_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |->
+      (ring_wr_open == OPEN_W'(wr_ring_resp)));
+
+  // The holding register takes a status write of exactly one beat
+  a_ring_wr_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid[WR_RING] |->
+      (wr_req_beats[WR_RING] == DMA_BEATS_W'(1)));
+
+  // Errors of the two kinds stay apart, and every ring error comes out
+  a_ring_err_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_err && rd_ring_err) &&
+      !(wr_err && wr_ring_err));
+
+  a_ring_err_out :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_ring_err || wr_ring_err) |=> ring_err_q);
+
+  a_ring_err_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rd_ring_err && wr_ring_err && ring_hold_valid));
+
+  c_ring_err_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_ring_err && wr_ring_err);
 
   // Error responses
   c_decerr :

@@ -1,6 +1,8 @@
 // Read side of the DMA. Each client holds one request at a time, which we cut
 // into bursts of at most 16 beats that stay inside a 4 KiB page, and a
-// round-robin arbiter picks one burst per cycle. Every burst leaves a record in
+// round-robin arbiter picks one burst per cycle. With HAS_RING the highest
+// client carries the descriptor reads and its bursts go ahead of the others,
+// and its response errors come out on ring_err. Every burst leaves a record in
 // an in-order queue, so each returning beat is matched to its client and to its
 // place in the request. After a flush we keep taking R beats until that queue
 // is empty and pass none of them on.
@@ -9,6 +11,7 @@ module sn_dma_rd
 #(
     parameter int CLIENTS = 4,
     parameter int BUILT_WORDS = BEAT_W / 32,
+    parameter bit HAS_RING = 1'b0,
     localparam int CLIENT_W = $clog2(CLIENTS)
 ) (
     input logic clk,
@@ -44,8 +47,9 @@ module sn_dma_rd
     output logic [BEAT_W-1:0] beat_data,
     output logic beat_err,
 
-    // Response errors
+    // Response errors of the job clients and of the ring client
     output logic err,
+    output logic ring_err,
     output code_e err_code,
     output logic [ADDR_W-1:0] err_addr,
 
@@ -60,6 +64,7 @@ module sn_dma_rd
   localparam int BURST_MAX = 16;
   localparam int OUTSTANDING_MAX = 16;
   localparam logic [BEAT_W-1:0] BUILT_BITS = BEAT_W'({(32 * BUILT_WORDS) {1'b1}});
+  localparam logic [CLIENTS-1:0] RING_MASK = HAS_RING ? (CLIENTS'(1) << (CLIENTS - 1)) : '0;
 
   typedef struct packed {
     logic [CLIENT_W-1:0] client;
@@ -113,6 +118,7 @@ module sn_dma_rd
   logic r_started;
 
   logic err_q;
+  logic err_ring_q;
   code_e err_code_q;
   logic [ADDR_W-1:0] err_addr_q;
 
@@ -167,7 +173,8 @@ module sn_dma_rd
   assign issue = can_issue && (slot_valid != '0);
 
   sn_dma_arb #(
-      .N(CLIENTS)
+      .N(CLIENTS),
+      .URGENT(RING_MASK)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -289,10 +296,12 @@ module sn_dma_rd
     if (r_valid_q) begin
       err_code_q <= r_resp_q[0] ? CODE_AXI_DECERR : CODE_AXI_SLVERR;
       err_addr_q <= {burst_head.addr, 4'h0};
+      err_ring_q <= HAS_RING && (burst_head.client == CLIENT_W'(CLIENTS - 1));
     end
   end
 
-  assign err = err_q;
+  assign err = err_q && !err_ring_q;
+  assign ring_err = err_q && err_ring_q;
   assign err_code = err_code_q;
   assign err_addr = err_addr_q;
 

@@ -1,6 +1,7 @@
 // Assertions for sn_dma_rd
 module sn_dma_rd_chk #(
     parameter int CLIENTS = 4,
+    parameter bit HAS_RING = 1'b0,
     localparam int COUNT_W = 5,
     localparam int CLIENT_W = $clog2(CLIENTS),
     localparam int ADDR_W = sn_pkg::ADDR_W,
@@ -35,6 +36,7 @@ module sn_dma_rd_chk #(
     input logic [CLIENT_W-1:0] beat_client,
     input logic beat_last,
     input logic err,
+    input logic ring_err,
     input logic idle
 );
 
@@ -145,9 +147,27 @@ module sn_dma_rd_chk #(
   a_err_once :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n, 2
-  ) |-> (err == $past(
+  ) |-> ((err || ring_err) == $past(
       r_valid && r_resp[1] && !burst_err_seen, 2
   )));
+
+  // An error belongs to the ring exactly when its burst does
+  logic answer_ring;
+
+  assign answer_ring = HAS_RING && (answer_client == CLIENT_W'(CLIENTS - 1));
+
+  a_err_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (err || ring_err) |->
+      (!(err && ring_err) && (ring_err == $past(
+      answer_ring
+  ))));
+
+  // Ring bursts go first, so a ring slot never waits behind a job grant
+  if (HAS_RING) begin : g_ring
+    a_ring_first :
+    assert property (@(posedge clk) disable iff (!rst_n) (issue && slot_valid[CLIENTS-1]) |->
+        grant[CLIENTS-1]);
+  end
 
   // Bus beats owed to each client, so no burst outruns the room it asked for
   logic [CLIENTS-1:0][OWED_W-1:0] owed;
@@ -191,4 +211,7 @@ module sn_dma_rd_chk #(
 
 endmodule
 
-bind sn_dma_rd sn_dma_rd_chk #(.CLIENTS(CLIENTS)) u_sn_dma_rd_chk (.*);
+bind sn_dma_rd sn_dma_rd_chk #(
+    .CLIENTS (CLIENTS),
+    .HAS_RING(HAS_RING)
+) u_sn_dma_rd_chk (.*);

@@ -5,12 +5,16 @@
 // so W never waits on a client. A flush drops the request, the queued bursts
 // and their data, and drains every burst whose address has been presented.
 // Bursts of token and row requests carry their kind to the response stage,
-// which reports each of their responses.
+// which reports each of their responses. With HAS_RING the highest client
+// writes single status beats, which bypass the collector through a one-beat
+// holding register and go ahead of the queued bursts on AW, so a slow job
+// client in the middle of a burst never holds them up.
 module sn_dma_wr
   import sn_pkg::*;
 #(
     parameter int CLIENTS = 3,
     parameter int BUILT_WORDS = BEAT_W / 32,
+    parameter bit HAS_RING = 1'b0,
     localparam int CLIENT_W = $clog2(CLIENTS)
 ) (
     input logic clk,
@@ -46,14 +50,16 @@ module sn_dma_wr
     input logic b_valid,
     input logic [1:0] b_resp,
 
-    // Response errors
+    // Response errors of the job clients and of the ring client
     output logic err,
+    output logic ring_err,
     output code_e err_code,
     output logic [ADDR_W-1:0] err_addr,
 
-    // Responses to token and row bursts
+    // Responses to token, row and ring bursts
     output logic resp_token,
     output logic resp_row,
+    output logic resp_ring,
     output logic resp_last,
     output logic resp_ok,
 
@@ -73,6 +79,8 @@ module sn_dma_wr
   localparam int WOUT_CW = $clog2(WOUT_DEPTH + 1);
   localparam logic [BEAT_W-1:0] BUILT_BITS = BEAT_W'({(32 * BUILT_WORDS) {1'b1}});
   localparam logic [BEAT_BYTES-1:0] BUILT_STRB = BEAT_BYTES'({(4 * BUILT_WORDS) {1'b1}});
+  localparam int RING = CLIENTS - 1;
+  localparam logic [CLIENTS-1:0] RING_MASK = HAS_RING ? (CLIENTS'(1) << RING) : '0;
 
   typedef struct packed {
     logic token;
@@ -87,9 +95,22 @@ module sn_dma_wr
   } burst_t;
 
   typedef struct packed {
+    logic ring;
     logic [BEAT_ADDR_W-1:0] addr;
     tag_t tag;
   } resp_t;
+
+  typedef struct packed {
+    logic ring;
+    logic [3:0] len;
+  } wlen_t;
+
+  typedef enum logic [1:0] {
+    RING_IDLE,
+    RING_DATA,
+    RING_LOADED,
+    RING_ISSUED
+  } ring_state_e;
 
   typedef struct packed {
     logic [BEAT_W-1:0] data;
@@ -114,8 +135,22 @@ module sn_dma_wr
   logic burst_done;
   logic [CLIENTS-1:0] req_grant;
   logic [CLIENTS-1:0] req_seen;
+  logic [CLIENTS-1:0] job_ready;
   logic req_accept;
   logic [CLIENT_W-1:0] accept_index;
+
+  // Ring beat
+  ring_state_e ring_state;
+  logic ring_busy;
+  logic ring_ready;
+  logic ring_accept;
+  logic ring_waiting;
+  logic ring_take;
+  logic ring_loaded;
+  logic ring_load;
+  logic [BEAT_ADDR_W-1:0] ring_addr;
+  logic [BEAT_W-1:0] ring_data;
+  logic [BEAT_BYTES-1:0] ring_strb;
 
   // Buffer pointers, one wrap bit above the index
   logic [PTR_W-1:0] write_ptr;
@@ -130,27 +165,35 @@ module sn_dma_wr
   burst_t queue_in;
   burst_t queue_head;
   logic aw_load;
+  logic aw_free;
 
   logic aw_valid_q;
   logic [BEAT_ADDR_W-1:0] aw_addr_q;
   logic [3:0] aw_len_q;
+  logic aw_ring_q;
 
   logic resp_ready;
   logic resp_valid;
+  resp_t resp_in;
   resp_t resp_head;
+  logic head_ring;
   logic [$clog2(OUTSTANDING_MAX+1)-1:0] resp_count;
 
   logic wlen_ready;
   logic wlen_valid;
+  wlen_t wlen_out;
   logic [3:0] wlen_head;
+  logic wlen_ring;
   logic [$clog2(OUTSTANDING_MAX+1)-1:0] wlen_count;
 
   // W read-out
   logic [3:0] wbeat_index;
   logic read_issue;
+  logic read_ram;
   logic read_last;
   logic read_pending;
   logic read_pending_last;
+  logic read_pending_ring;
   logic [BEAT_W-1:0] ram_data;
   logic [BEAT_BYTES-1:0] ram_strb;
   wbeat_t wout_in;
@@ -160,9 +203,11 @@ module sn_dma_wr
   logic [WOUT_CW:0] wout_used;
 
   logic err_q;
+  logic ring_err_q;
   code_e err_code_q;
   logic [ADDR_W-1:0] err_addr_q;
   logic report_q;
+  logic ring_report_q;
   tag_t report_tag_q;
   logic report_ok_q;
   logic wr_beat_q;
@@ -184,7 +229,7 @@ module sn_dma_wr
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(req_seen),
+      .request(req_seen & ~RING_MASK),
       .advance(req_accept),
       .grant(req_grant)
   );
@@ -192,8 +237,9 @@ module sn_dma_wr
   // The readies leave flush out so that no client ready waits on sn_cmd in
   // the same cycle. A request or beat offered in the flush cycle still sees
   // ready but is dropped here, and its client is flushed in that cycle too.
-  assign req_ready  = (!req_active && !draining) ? req_grant : '0;
-  assign req_accept = ((req_valid & req_ready) != '0) && !flush;
+  assign job_ready  = (!req_active && !draining) ? req_grant : '0;
+  assign req_ready  = job_ready | (ring_ready ? RING_MASK : '0);
+  assign req_accept = ((req_valid & job_ready) != '0) && !flush;
 
   always_comb begin
     accept_index = '0;
@@ -214,7 +260,8 @@ module sn_dma_wr
   assign collect_open = req_active && !draining && buffer_space && queue_ready;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_ready
-    assign data_ready[c] = collect_open && (req_client == CLIENT_W'(c));
+    assign data_ready[c] = (collect_open && (req_client == CLIENT_W'(c))) ||
+        (RING_MASK[c] && ring_waiting);
   end
 
   assign beat_take  = collect_open && data_valid[req_client] && !flush;
@@ -247,13 +294,50 @@ module sn_dma_wr
     end
   end
 
+  // Ring beat. Like a job request it is taken one cycle after it is seen, so
+  // 1.0 status writes keep their timing. Its single beat is held here until
+  // the read-out passes it to W.
+  assign ring_busy = HAS_RING && (ring_state != RING_IDLE);
+  assign ring_ready = HAS_RING && !ring_busy && !draining && req_seen[RING];
+  assign ring_accept = ring_ready && req_valid[RING] && !flush;
+  assign ring_waiting = HAS_RING && (ring_state == RING_DATA);
+  assign ring_take = ring_waiting && data_valid[RING] && !flush;
+  assign ring_loaded = HAS_RING && (ring_state == RING_LOADED);
+
+  // An issued ring burst is past AW and drains like any other, so only the
+  // earlier states are dropped by a flush
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_state <= RING_IDLE;
+    end else if (flush && (ring_state != RING_ISSUED)) begin
+      ring_state <= RING_IDLE;
+    end else begin
+      case (ring_state)
+        RING_IDLE: if (ring_accept) ring_state <= RING_DATA;
+        RING_DATA: if (ring_take) ring_state <= RING_LOADED;
+        RING_LOADED: if (ring_load) ring_state <= RING_ISSUED;
+        default: if (read_issue && wlen_ring) ring_state <= RING_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_accept) begin
+      ring_addr <= req_addr[RING][ADDR_W-1:4];
+    end
+    if (ring_take) begin
+      ring_data <= data[RING] & BUILT_BITS;
+      ring_strb <= strb[RING] & BUILT_STRB;
+    end
+  end
+
   // Data buffer
   sn_ram_tp #(
       .WIDTH(BEAT_W),
       .DEPTH(BUFFER_DEPTH)
   ) u_data_ram (
       .clk(clk),
-      .re(read_issue),
+      .re(read_ram),
       .raddr(read_ptr[BUFFER_AW-1:0]),
       .rdata(ram_data),
       .we(beat_take),
@@ -266,7 +350,7 @@ module sn_dma_wr
       .DEPTH(BUFFER_DEPTH)
   ) u_strb_ram (
       .clk(clk),
-      .re(read_issue),
+      .re(read_ram),
       .raddr(read_ptr[BUFFER_AW-1:0]),
       .rdata(ram_strb),
       .we(beat_take),
@@ -286,7 +370,7 @@ module sn_dma_wr
       end else if (beat_take) begin
         write_ptr <= write_ptr + PTR_W'(1);
       end
-      if (read_issue) begin
+      if (read_ram) begin
         read_ptr <= read_ptr + PTR_W'(1);
       end
       if (aw_load) begin
@@ -318,13 +402,15 @@ module sn_dma_wr
       .count(queue_count)
   );
 
-  // Address channel
-  assign aw_load = queue_valid && !flush && resp_ready && wlen_ready && (!aw_valid_q || aw_ready);
+  // Address channel, a held ring beat first
+  assign aw_free   = !flush && resp_ready && wlen_ready && (!aw_valid_q || aw_ready);
+  assign ring_load = ring_loaded && aw_free;
+  assign aw_load   = queue_valid && aw_free && !ring_loaded;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
-    end else if (aw_load) begin
+    end else if (aw_load || ring_load) begin
       aw_valid_q <= 1'b1;
     end else if (aw_ready) begin
       aw_valid_q <= 1'b0;
@@ -332,9 +418,14 @@ module sn_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (aw_load) begin
+    if (ring_load) begin
+      aw_addr_q <= ring_addr;
+      aw_len_q  <= 4'd0;
+      aw_ring_q <= 1'b1;
+    end else if (aw_load) begin
       aw_addr_q <= queue_head.addr;
       aw_len_q  <= queue_head.len;
+      aw_ring_q <= 1'b0;
     end
   end
 
@@ -343,6 +434,14 @@ module sn_dma_wr
   assign aw_len   = {4'h0, aw_len_q};
 
   // Bursts awaiting B, entered at the AW stage to bound what is in flight
+  always_comb begin
+    if (ring_load) begin
+      resp_in = '{ring: 1'b1, addr: ring_addr, tag: '0};
+    end else begin
+      resp_in = '{ring: 1'b0, addr: queue_head.addr, tag: queue_head.tag};
+    end
+  end
+
   sn_fifo #(
       .WIDTH($bits(resp_t)),
       .DEPTH(OUTSTANDING_MAX)
@@ -350,9 +449,9 @@ module sn_dma_wr
       .clk(clk),
       .rst_n(rst_n),
       .flush(1'b0),
-      .in_valid(aw_load),
+      .in_valid(aw_load || ring_load),
       .in_ready(resp_ready),
-      .in_data({queue_head.addr, queue_head.tag}),
+      .in_data(resp_in),
       .out_valid(resp_valid),
       .out_ready(b_valid),
       .out_data(resp_head),
@@ -361,7 +460,7 @@ module sn_dma_wr
 
   // Burst lengths released to W by the AW handshake
   sn_fifo #(
-      .WIDTH(4),
+      .WIDTH($bits(wlen_t)),
       .DEPTH(OUTSTANDING_MAX)
   ) u_wlen (
       .clk(clk),
@@ -369,16 +468,20 @@ module sn_dma_wr
       .flush(1'b0),
       .in_valid(aw_valid_q && aw_ready),
       .in_ready(wlen_ready),
-      .in_data(aw_len_q),
+      .in_data({aw_ring_q, aw_len_q}),
       .out_valid(wlen_valid),
       .out_ready(read_issue && read_last),
-      .out_data(wlen_head),
+      .out_data(wlen_out),
       .count(wlen_count)
   );
+
+  assign wlen_head  = wlen_out.len;
+  assign wlen_ring  = HAS_RING && wlen_out.ring;
 
   // W read-out, one buffer read per cycle while the output FIFO has room
   assign wout_used  = (WOUT_CW + 1)'(wout_count) + (WOUT_CW + 1)'(read_pending);
   assign read_issue = wlen_valid && wout_ready && (wout_used < (WOUT_CW + 1)'(WOUT_DEPTH));
+  assign read_ram   = read_issue && !wlen_ring;
   assign read_last  = (wbeat_index == wlen_head);
 
   always_ff @(posedge clk) begin
@@ -396,10 +499,15 @@ module sn_dma_wr
   always_ff @(posedge clk) begin
     if (read_issue) begin
       read_pending_last <= read_last;
+      read_pending_ring <= wlen_ring;
     end
   end
 
-  assign wout_in = '{data: ram_data, strb: ram_strb, last: read_pending_last};
+  assign wout_in = '{
+          data: read_pending_ring ? ring_data : ram_data,
+          strb: read_pending_ring ? ring_strb : ram_strb,
+          last: read_pending_last
+      };
 
   sn_fifo #(
       .WIDTH($bits(wbeat_t)),
@@ -429,14 +537,18 @@ module sn_dma_wr
     end
   end
 
-  assign wr_beat = wr_beat_q;
+  assign wr_beat   = wr_beat_q;
+
+  assign head_ring = HAS_RING && resp_head.ring;
 
   // Response errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_q <= 1'b0;
+      ring_err_q <= 1'b0;
     end else begin
-      err_q <= b_valid && b_resp[1];
+      err_q <= b_valid && b_resp[1] && !head_ring;
+      ring_err_q <= b_valid && b_resp[1] && head_ring;
     end
   end
 
@@ -448,6 +560,7 @@ module sn_dma_wr
   end
 
   assign err = err_q;
+  assign ring_err = ring_err_q;
   assign err_code = err_code_q;
   assign err_addr = err_addr_q;
 
@@ -455,8 +568,10 @@ module sn_dma_wr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_q <= 1'b0;
+      ring_report_q <= 1'b0;
     end else begin
       report_q <= b_valid && (resp_head.tag.token || resp_head.tag.row);
+      ring_report_q <= b_valid && head_ring;
     end
   end
 
@@ -469,6 +584,7 @@ module sn_dma_wr
 
   assign resp_token = report_q && report_tag_q.token;
   assign resp_row = report_q && report_tag_q.row;
+  assign resp_ring = ring_report_q;
   assign resp_last = report_q && report_tag_q.last;
   assign resp_ok = report_ok_q;
 
@@ -485,6 +601,7 @@ module sn_dma_wr
   end
 
   assign idle = !req_active && !draining && (queue_count == '0) && (resp_count == '0) &&
-      (write_ptr == read_ptr) && !read_pending && (wout_count == '0) && !err_q && !report_q;
+      (write_ptr == read_ptr) && !read_pending && (wout_count == '0) && !err_q && !report_q &&
+      !ring_busy && !ring_err_q && !ring_report_q;
 
 endmodule

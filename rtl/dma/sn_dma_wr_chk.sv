@@ -5,6 +5,7 @@ module sn_dma_wr_chk
     parameter int CLIENTS = 3,
     parameter int CLIENT_W = 2,
     parameter int PTR_W = 6,
+    parameter bit HAS_RING = 1'b0,
     localparam int QUEUE_ENTRY_W = ADDR_W - 4 + 4 + 3
 ) (
     input logic clk,
@@ -13,6 +14,7 @@ module sn_dma_wr_chk
     input logic beat_take,
     input logic buffer_space,
     input logic read_issue,
+    input logic read_ram,
     input logic [PTR_W-1:0] write_ptr,
     input logic [PTR_W-1:0] read_ptr,
     input logic [PTR_W-1:0] commit_ptr,
@@ -30,7 +32,17 @@ module sn_dma_wr_chk
     input logic resp_valid,
     input logic resp_token,
     input logic resp_row,
+    input logic resp_ring,
+    input logic err,
+    input logic ring_err,
     input logic idle,
+
+    input logic ring_accept,
+    input logic ring_take,
+    input logic ring_waiting,
+    input logic ring_loaded,
+    input logic ring_load,
+    input logic aw_ring_q,
 
     input logic [CLIENTS-1:0] data_valid,
     input logic [CLIENTS-1:0] data_ready,
@@ -59,7 +71,7 @@ module sn_dma_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> buffer_space);
 
   a_read_committed :
-  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> (committed != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) read_ram |-> (committed != '0));
 
   // Write kinds and their response reports
   for (genvar c = 0; c < CLIENTS; c++) begin : g_kind
@@ -80,13 +92,25 @@ module sn_dma_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> resp_valid);
 
   a_report_after_b :
-  assert property (@(posedge clk) disable iff (!rst_n) (resp_token || resp_row) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (resp_token || resp_row || resp_ring) |->
+      $past(
       b_valid
-  ) && !(resp_token && resp_row));
+  ) && $onehot(
+      {resp_token, resp_row, resp_ring}
+  ));
 
   // sn_cmd reads the counts once the path is idle
   a_report_before_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (resp_token || resp_row) |-> !idle);
+  assert property (@(posedge clk) disable iff (!rst_n) (resp_token || resp_row || resp_ring) |->
+      !idle);
+
+  a_err_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(err && ring_err));
+
+  if (!HAS_RING) begin : g_no_ring
+    a_no_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ring_accept || resp_ring || ring_err));
+  end
 
   // AW, W and B on the bus
   localparam int QUEUE_DEPTH = 32;
@@ -99,6 +123,7 @@ module sn_dma_wr_chk
   logic aw_take;
   logic w_take;
   logic [4:0] aw_beats;
+  logic [FILL_W-1:0] beats_taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,15 +138,17 @@ module sn_dma_wr_chk
   assign w_take   = w_valid && w_ready;
   assign aw_beats = 5'(aw_len[3:0]) + 5'd1;
 
-  // Client beats not yet covered by an AW. A flush drops them.
+  // Client beats not yet covered by an AW. A flush drops them. A job beat and
+  // a ring beat can be taken in the same cycle.
   logic [FILL_W-1:0] buffered;
+
+  assign beats_taken = FILL_W'($countones(data_valid & data_ready));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       buffered <= '0;
     end else begin
-      buffered <= buffered + FILL_W'((data_valid & data_ready) != '0) -
-          (aw_new ? FILL_W'(aw_beats) : '0);
+      buffered <= buffered + beats_taken - (aw_new ? FILL_W'(aw_beats) : '0);
     end
   end
 
@@ -130,8 +157,8 @@ module sn_dma_wr_chk
 
   // Lengths and kinds of the bursts on AW, in order
   logic [3:0] taken_len[QUEUE_DEPTH];
-  logic [1:0] taken_kind[QUEUE_DEPTH];
-  logic [1:0] loaded_kind;
+  logic [2:0] taken_kind[QUEUE_DEPTH];
+  logic [2:0] loaded_kind;
   logic [QUEUE_AW-1:0] take_ptr;
   logic [QUEUE_AW-1:0] w_ptr;
   logic [QUEUE_AW-1:0] b_ptr;
@@ -139,12 +166,14 @@ module sn_dma_wr_chk
   logic [OPEN_W-1:0] w_open;
   logic [OPEN_W-1:0] b_open;
 
-  // The kind (token, row) is read from the burst queue, so this follows it
-  // through the response path but cannot catch a wrong tag. The formal
+  // The kind (ring, token, row) is read from the burst queue, so this follows
+  // it through the response path but cannot catch a wrong tag. The formal
   // harness checks the tags against the request.
   always_ff @(posedge clk) begin
-    if (aw_load) begin
-      loaded_kind <= {queue_head[2], queue_head[1]};
+    if (ring_load) begin
+      loaded_kind <= 3'b100;
+    end else if (aw_load) begin
+      loaded_kind <= {1'b0, queue_head[2], queue_head[1]};
     end
   end
 
@@ -184,7 +213,7 @@ module sn_dma_wr_chk
       (w_last == (w_index == taken_len[w_ptr])));
 
   // Every B is reported once, with the kind of its burst
-  logic [1:0] answered_kind;
+  logic [2:0] answered_kind;
 
   always_ff @(posedge clk) begin
     if (b_valid) begin
@@ -195,7 +224,7 @@ module sn_dma_wr_chk
   a_b_report :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       b_valid
-  ) |-> ({resp_token, resp_row} == answered_kind));
+  ) |-> ({resp_ring, resp_token, resp_row} == answered_kind));
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle |->
@@ -206,17 +235,26 @@ module sn_dma_wr_chk
 
   a_quiet_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n) (flush || draining) |->
-      !(beat_take || aw_load || req_accept));
+      !(beat_take || aw_load || req_accept || ring_accept || ring_take || ring_load));
 
   // A request or beat offered in the flush cycle sees ready but leaves nothing
   a_flush_drops :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=>
-      (!req_active && (write_ptr == commit_ptr)));
+      (!req_active && (write_ptr == commit_ptr) && !ring_waiting && !ring_loaded));
+
+  // A held ring beat goes out on AW before any queued burst
+  a_ring_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_loaded |-> !aw_load);
+
+  a_ring_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) (aw_valid && aw_ring_q) |->
+      (aw_len == 8'd0));
 
 endmodule
 
 bind sn_dma_wr sn_dma_wr_chk #(
-    .CLIENTS(CLIENTS),
+    .CLIENTS (CLIENTS),
     .CLIENT_W(CLIENT_W),
-    .PTR_W(PTR_W)
+    .PTR_W   (PTR_W),
+    .HAS_RING(HAS_RING)
 ) u_sn_dma_wr_chk (.*);

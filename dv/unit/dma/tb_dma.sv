@@ -2,7 +2,7 @@
 module tb_dma;
   import sn_pkg::*;
 
-  localparam int MEM_BEATS = 16384;
+  localparam int MEM_BEATS = 20480;
   localparam int RD_BYTES = 65536;
   localparam int WR_BASE_BEAT = 4096;
   localparam int WR_REGION_BEATS = 4096;
@@ -10,6 +10,20 @@ module tb_dma;
   localparam int WR_CLIENTS = 3;
   localparam longint CYCLE_LIMIT = 64'd4_000_000;
   localparam int PHASE_LIMIT = 400_000;
+
+  // Ring slots of 64 bytes. Status blocks are written in one region and
+  // descriptors read from another, so the expected descriptor never changes.
+  localparam int RING_WR_BEAT = 16384;
+  localparam int RING_RD_BEAT = 18432;
+  localparam int RING_SLOTS = 512;
+  localparam int DESCRIPTOR_WORDS = 12;
+  localparam int RD_RING = RD_CLIENTS;
+
+  // Request to completion of a ring transfer under full job traffic. A ring
+  // burst waits for at most one free entry in the 16-burst read queue and then
+  // for the 16 x 16 beats ahead of it, behind 150 cycles of memory latency,
+  // and a status write has less ahead of it. The rest is pipeline slack.
+  localparam int RING_WAIT_LIMIT = 16 + 16 * 16 + 150 + 28;
 
   typedef struct {
     int unsigned addr;
@@ -25,10 +39,25 @@ module tb_dma;
     logic err;
   } expect_t;
 
-  typedef struct packed {
+  // An error report due in a given cycle. A ring write error may come one
+  // cycle late when a ring read error takes that cycle.
+  typedef struct {
     code_e code;
     logic [31:0] addr;
+    longint due;
+    bit write;
   } err_event_t;
+
+  typedef struct {
+    longint due;
+    bit ok;
+  } ring_resp_t;
+
+  typedef struct {
+    int unsigned lo;
+    int unsigned hi;
+    logic [1:0]  resp;
+  } err_window_t;
 
   // Open write requests per client, in beats, and the response report that
   // each burst of a token or row request must produce
@@ -104,6 +133,8 @@ module tb_dma;
   sn_dma_wr_if wr_cmd ();
   sn_dma_wr_if wr_head ();
   sn_dma_wr_if wr_spm ();
+  sn_dma_rd_if rd_ring ();
+  sn_dma_wr_if wr_ring ();
 
   // Client-side arrays
   logic [RD_CLIENTS-1:0] rd_req_valid;
@@ -177,6 +208,26 @@ module tb_dma;
   assign wr_req_ready = {wr_spm.req_ready, wr_head.req_ready, wr_cmd.req_ready};
   assign wr_data_ready = {wr_spm.data_ready, wr_head.data_ready, wr_cmd.data_ready};
 
+  // Ring clients
+  logic ring_rd_valid = 1'b0;
+  logic [31:0] ring_rd_addr = '0;
+  logic ring_wr_valid = 1'b0;
+  logic [31:0] ring_wr_addr = '0;
+  logic ring_wr_data_valid = 1'b0;
+  logic [127:0] ring_wr_data = '0;
+  logic [15:0] ring_wr_strb = '0;
+
+  assign rd_ring.req_valid = ring_rd_valid;
+  assign rd_ring.req_addr = ring_rd_addr;
+  assign rd_ring.req_words = DMA_WORDS_W'(DESCRIPTOR_WORDS);
+  assign wr_ring.req_valid = ring_wr_valid;
+  assign wr_ring.req_addr = ring_wr_addr;
+  assign wr_ring.req_beats = DMA_BEATS_W'(1);
+  assign wr_ring.data_valid = ring_wr_data_valid;
+  assign wr_ring.data = ring_wr_data;
+  assign wr_ring.strb = ring_wr_strb;
+  assign wr_ring.data_last = ring_wr_data_valid;
+
   sn_dma u_dma (
       .clk(clk),
       .rst_n(rst_n),
@@ -219,9 +270,11 @@ module tb_dma;
       .rd_wld(rd_wld.dma),
       .rd_head(rd_head.dma),
       .rd_spm(rd_spm.dma),
+      .rd_ring(rd_ring.dma),
       .wr_cmd(wr_cmd.dma),
       .wr_head(wr_head.dma),
-      .wr_spm(wr_spm.dma)
+      .wr_spm(wr_spm.dma),
+      .wr_ring(wr_ring.dma)
   );
 
   assign rid = 4'd0;
@@ -238,12 +291,20 @@ module tb_dma;
   longint last_r_due = 0;
   longint last_b_due = 0;
   err_event_t err_q[$];
+  err_event_t ring_err_q[$];
+  ring_resp_t ring_resp_q[$];
   wr_open_t wr_open[WR_CLIENTS][$];
+  int unsigned ring_wr_open[$];
   report_t report_q[$];
   int token_reports = 0;
   int row_reports = 0;
   int row_last_reports = 0;
   int failed_reports = 0;
+  int job_err_reports = 0;
+  int ring_rd_err_reports = 0;
+  int ring_wr_err_reports = 0;
+  int ring_err_holds = 0;
+  int ring_resp_failed = 0;
 
   // Model knobs
   int lat_min = 1;
@@ -257,6 +318,7 @@ module tb_dma;
   int unsigned slv_hi = 0;
   int unsigned dec_lo = 0;
   int unsigned dec_hi = 0;
+  err_window_t ring_windows[$];
 
   // Flush and reset observation
   logic after_flush = 1'b0;
@@ -275,7 +337,14 @@ module tb_dma;
   function automatic logic [1:0] resp_for(input int unsigned beat);
     if (beat >= slv_lo && beat < slv_hi) return 2'b10;
     if (beat >= dec_lo && beat < dec_hi) return 2'b11;
+    foreach (ring_windows[i]) begin
+      if (beat >= ring_windows[i].lo && beat < ring_windows[i].hi) return ring_windows[i].resp;
+    end
     return 2'b00;
+  endfunction
+
+  function automatic bit is_ring(input int unsigned beat);
+    return beat >= RING_WR_BEAT;
   endfunction
 
   function automatic code_e code_for(input logic [1:0] resp);
@@ -313,6 +382,20 @@ module tb_dma;
     if (report.last) void'(wr_open[c].pop_front());
   endtask
 
+  // A ring write is answered on ring_wr_resp one cycle after its B, and an
+  // error also on ring_err one cycle later
+  task automatic note_ring_response(input burst_t burst);
+    if (ring_wr_open.size() == 0 || ring_wr_open[0] != burst.beat) begin
+      $fatal(1, "B at cycle %0d for ring beat %0d that no ring write expects", cycle, burst.beat);
+    end
+    void'(ring_wr_open.pop_front());
+    ring_resp_q.push_back('{due: cycle + 1, ok: !burst.resp[1]});
+    if (burst.resp[1]) begin
+      ring_err_q.push_back('{code: code_for(burst.resp), addr: burst.addr, due: cycle + 2,
+                           write: 1'b1});
+    end
+  endtask
+
   function automatic logic [127:0] merge(input logic [127:0] old, input logic [127:0] value,
                                          input logic [15:0] strb);
     logic [127:0] result;
@@ -336,6 +419,7 @@ module tb_dma;
       b_q.delete();
       report_q.delete();
       for (int c = 0; c < WR_CLIENTS; c++) wr_open[c].delete();
+      ring_wr_open.delete();
       r_index = 0;
       r_err_seen = 1'b0;
       w_index = 0;
@@ -363,9 +447,15 @@ module tb_dma;
       // Read data
       if (rvalid && rready) begin
         r_beats++;
-        // Only the first error beat of a burst is reported
+        // Only the first error beat of a burst is reported, three cycles on
         if (rresp[1] && !r_err_seen) begin
-          err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr});
+          if (is_ring(ar_q[0].beat)) begin
+            ring_err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr, due: cycle + 3,
+                                 write: 1'b0});
+          end else begin
+            err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr, due: cycle + 3,
+                            write: 1'b0});
+          end
         end
         r_err_seen = r_err_seen || rresp[1];
         if (r_index == ar_q[0].len) begin
@@ -399,6 +489,8 @@ module tb_dma;
         for (int i = 0; i <= burst.len; i++) begin
           if (burst.resp == 2'b00) burst.resp = resp_for((burst.beat + i) % MEM_BEATS);
         end
+        if (is_ring(burst.beat) && burst.len != 0)
+          $fatal(1, "ring write of %0d beats", burst.len + 1);
         aw_q.push_back(burst);
       end
       awready <= chance(aw_ready_pct);
@@ -426,8 +518,15 @@ module tb_dma;
       // Write response
       if (bvalid && bready) begin
         burst = b_q.pop_front();
-        if (burst.resp[1]) err_q.push_back('{code: code_for(burst.resp), addr: burst.addr});
-        note_response(burst);
+        if (is_ring(burst.beat)) begin
+          note_ring_response(burst);
+        end else begin
+          if (burst.resp[1]) begin
+            err_q.push_back('{code: code_for(burst.resp), addr: burst.addr, due: cycle + 2,
+                            write: 1'b1});
+          end
+          note_response(burst);
+        end
       end
       if (!bvalid || bready) begin
         if (b_q.size() > 0 && b_q[0].due <= cycle && chance(b_valid_pct)) begin
@@ -447,6 +546,8 @@ module tb_dma;
     if (cycle > CYCLE_LIMIT) $fatal(1, "cycle limit");
     if (!rst_n) begin
       err_q.delete();
+      ring_err_q.delete();
+      ring_resp_q.delete();
       after_flush <= 1'b0;
       r_beats = 0;
       w_beats = 0;
@@ -456,11 +557,65 @@ module tb_dma;
       if (ctl.err) begin
         if (err_q.size() == 0) $fatal(1, "unexpected err at cycle %0d", cycle);
         expected = err_q.pop_front();
-        if (ctl.err_code != expected.code || ctl.err_addr != expected.addr) begin
-          $fatal(1, "err mismatch: got %0d %h, expected %0d %h", ctl.err_code, ctl.err_addr,
-                 expected.code, expected.addr);
+        if (ctl.err_code != expected.code || ctl.err_addr != expected.addr ||
+            cycle != expected.due) begin
+          $fatal(1, "err mismatch at cycle %0d: got %0d %h, expected %0d %h due %0d", cycle,
+                 ctl.err_code, ctl.err_addr, expected.code, expected.addr, expected.due);
         end
         checks++;
+        job_err_reports++;
+      end
+      if (err_q.size() != 0 && err_q[0].due < cycle) begin
+        $fatal(1, "err due at cycle %0d never came", err_q[0].due);
+      end
+
+      // Ring errors. A read error due in this cycle goes first, and a write
+      // error due in the same cycle is held for one.
+      if (ctl.ring_err) begin
+        int found;
+        found = -1;
+        foreach (ring_err_q[i]) begin
+          if (found < 0 && ring_err_q[i].due == cycle && !ring_err_q[i].write) found = i;
+        end
+        foreach (ring_err_q[i]) begin
+          if (found < 0 && ring_err_q[i].due == cycle) found = i;
+        end
+        if (found < 0) $fatal(1, "unexpected ring_err at cycle %0d", cycle);
+        if (ctl.ring_err_code != ring_err_q[found].code) begin
+          $fatal(1, "ring_err code %0d at cycle %0d, expected %0d", ctl.ring_err_code, cycle,
+                 ring_err_q[found].code);
+        end
+        if (ring_err_q[found].write) ring_wr_err_reports++;
+        else ring_rd_err_reports++;
+        if (!ring_err_q[found].write) begin
+          foreach (ring_err_q[i]) begin
+            if (i != found && ring_err_q[i].due == cycle && ring_err_q[i].write) begin
+              ring_err_q[i].due++;
+              ring_err_holds++;
+            end
+          end
+        end
+        ring_err_q.delete(found);
+        checks++;
+      end
+      foreach (ring_err_q[i]) begin
+        if (ring_err_q[i].due <= cycle) $fatal(1, "ring_err due at cycle %0d never came", cycle);
+      end
+
+      // Ring write responses
+      if (ctl.ring_wr_resp) begin
+        ring_resp_t want_ring;
+        if (ring_resp_q.size() == 0) $fatal(1, "ring_wr_resp without a response at %0d", cycle);
+        want_ring = ring_resp_q.pop_front();
+        if (want_ring.due != cycle || ctl.ring_wr_ok != want_ring.ok) begin
+          $fatal(1, "ring_wr_resp at cycle %0d ok %b, expected cycle %0d ok %b", cycle,
+                 ctl.ring_wr_ok, want_ring.due, want_ring.ok);
+        end
+        ring_resp_failed += int'(!want_ring.ok);
+        checks++;
+      end
+      if (ring_resp_q.size() != 0 && ring_resp_q[0].due < cycle) begin
+        $fatal(1, "ring_wr_resp due at cycle %0d never came", ring_resp_q[0].due);
       end
       if (perf.rd_beat) perf_r_beats++;
       if (perf.wr_beat) perf_w_beats++;
@@ -481,6 +636,15 @@ module tb_dma;
         checks++;
       end
       if (ctl.wr_idle && report_q.size() != 0) $fatal(1, "wr_idle with a report due at %0d", cycle);
+
+      // Idle covers the ring clients and both error merges
+      if ((ctl.err || ctl.ring_err) && (ctl.rd_idle || ctl.wr_idle)) begin
+        $fatal(1, "idle in the cycle of an error report at %0d", cycle);
+      end
+      if (ctl.wr_idle && !(wr_ring.req_valid && wr_ring.req_ready) &&
+          (ring_wr_open.size() != 0 || ring_resp_q.size() != 0)) begin
+        $fatal(1, "wr_idle with a status write open at %0d", cycle);
+      end
 
       if (flush_q) begin
         after_flush <= 1'b1;
@@ -509,7 +673,7 @@ module tb_dma;
   int wr_page_pct = 30;
 
   // Client state, owned by the driver block
-  expect_t rd_expect[RD_CLIENTS][$];
+  expect_t rd_expect[RD_CLIENTS+1][$];
   int rd_left[RD_CLIENTS];
   int rd_gap[RD_CLIENTS];
   int wr_left[WR_CLIENTS];
@@ -706,12 +870,171 @@ module tb_dma;
     end
   end
 
+  // Ring client drivers, one transfer at a time in each direction as sn_cmd
+  // issues them. A transfer starts from a directed slot when one is set and
+  // otherwise from the random count, so no random draw is made while the
+  // ring clients are idle.
+  int ring_rd_left = 0;
+  int ring_wr_left = 0;
+  int ring_gap_max = 100;
+  int ring_rd_slot_next = -1;
+  int ring_wr_slot_next = -1;
+  int ring_rd_gap = 0;
+  int ring_wr_gap = 0;
+  bit ring_rd_busy = 1'b0;
+  bit ring_wr_busy = 1'b0;
+  wr_state_e ring_wr_state = WR_IDLE;
+  longint ring_rd_start = 0;
+  longint ring_wr_start = 0;
+  longint ring_rd_wait_max = 0;
+  longint ring_wr_wait_max = 0;
+  int ring_rd_done = 0;
+  int ring_wr_done = 0;
+  int ring_overlapped = 0;
+
+  function automatic bit job_busy();
+    bit busy;
+    busy = 1'b0;
+    for (int c = 0; c < RD_CLIENTS; c++) begin
+      if (rd_left[c] != 0 || rd_expect[c].size() != 0) busy = 1'b1;
+    end
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      if (wr_left[c] != 0 || wr_state[c] != WR_IDLE) busy = 1'b1;
+    end
+    return busy;
+  endfunction
+
+  always @(posedge clk) begin
+    expect_t e;
+    int slot;
+    if (!rst_n) begin
+      ring_rd_valid <= 1'b0;
+      ring_wr_valid <= 1'b0;
+      ring_wr_data_valid <= 1'b0;
+      ring_rd_busy  = 1'b0;
+      ring_wr_busy  = 1'b0;
+      ring_wr_state = WR_IDLE;
+      ring_rd_left  = 0;
+      ring_wr_left  = 0;
+      rd_expect[RD_RING].delete();
+    end else begin
+      if (ctl.rd_idle && rd_expect[RD_RING].size() != 0) begin
+        $fatal(1, "rd_idle with descriptor beats due at %0d", cycle);
+      end
+
+      // Descriptor beats
+      if (rd_ring.data_valid) begin
+        if (rd_expect[RD_RING].size() == 0) $fatal(1, "ring beat without request at %0d", cycle);
+        e = rd_expect[RD_RING].pop_front();
+        if (rd_ring.data !== e.data || rd_ring.data_last !== e.last || rd_ring.data_err !== e.err) begin
+          $fatal(1, "ring beat mismatch at %0d: got %h last %b err %b, expected %h last %b err %b",
+                 cycle, rd_ring.data, rd_ring.data_last, rd_ring.data_err, e.data, e.last, e.err);
+        end
+        checks++;
+        if (e.last) begin
+          ring_rd_busy = 1'b0;
+          ring_rd_done++;
+          if (cycle - ring_rd_start > ring_rd_wait_max) ring_rd_wait_max = cycle - ring_rd_start;
+          if (ring_rd_left != 0) ring_rd_gap = $urandom_range(ring_gap_max, 0);
+        end
+      end
+
+      // Descriptor requests
+      if (ring_rd_valid && rd_ring.req_ready) begin
+        expect_read(RD_RING, ring_rd_addr, DESCRIPTOR_WORDS);
+        ring_rd_valid <= 1'b0;
+      end else if (!ring_rd_busy) begin
+        slot = -1;
+        if (ring_rd_slot_next >= 0) begin
+          slot = ring_rd_slot_next;
+          ring_rd_slot_next = -1;
+        end else if (ring_rd_left > 0) begin
+          if (ring_rd_gap > 0) begin
+            ring_rd_gap--;
+          end else begin
+            slot = $urandom_range(RING_SLOTS - 1, 0);
+            ring_rd_left--;
+          end
+        end
+        if (slot >= 0) begin
+          ring_rd_valid <= 1'b1;
+          ring_rd_addr  <= (RING_RD_BEAT + 4 * slot) * 16;
+          ring_rd_busy  = 1'b1;
+          ring_rd_start = cycle;
+          ring_overlapped += int'(job_busy());
+        end
+      end
+
+      // Status write responses
+      if (ctl.ring_wr_resp) begin
+        if (!ring_wr_busy || ring_wr_state != WR_IDLE) begin
+          $fatal(1, "ring_wr_resp at %0d with no status write open", cycle);
+        end
+        ring_wr_busy = 1'b0;
+        ring_wr_done++;
+        if (cycle - ring_wr_start > ring_wr_wait_max) ring_wr_wait_max = cycle - ring_wr_start;
+        if (ring_wr_left != 0) ring_wr_gap = $urandom_range(ring_gap_max, 0);
+      end
+
+      // Status writes
+      case (ring_wr_state)
+        WR_IDLE: begin
+          slot = -1;
+          if (!ring_wr_busy) begin
+            if (ring_wr_slot_next >= 0) begin
+              slot = ring_wr_slot_next;
+              ring_wr_slot_next = -1;
+            end else if (ring_wr_left > 0) begin
+              if (ring_wr_gap > 0) begin
+                ring_wr_gap--;
+              end else begin
+                slot = $urandom_range(RING_SLOTS - 1, 0);
+                ring_wr_left--;
+              end
+            end
+          end
+          if (slot >= 0) begin
+            ring_wr_valid <= 1'b1;
+            ring_wr_addr  <= (RING_WR_BEAT + 4 * slot + 3) * 16;
+            ring_wr_busy  = 1'b1;
+            ring_wr_start = cycle;
+            ring_overlapped += int'(job_busy());
+            ring_wr_state = WR_REQ;
+          end
+        end
+        WR_REQ: begin
+          if (ring_wr_valid && wr_ring.req_ready) begin
+            ring_wr_valid <= 1'b0;
+            ring_wr_open.push_back(ring_wr_addr >> 4);
+            ring_wr_data_valid <= 1'b1;
+            ring_wr_data <= {$urandom, $urandom, $urandom, $urandom};
+            ring_wr_strb <= chance(70) ? 16'hffff : 16'($urandom);
+            ring_wr_state = WR_DATA;
+          end
+        end
+        default: begin
+          if (ring_wr_data_valid && wr_ring.data_ready) begin
+            shadow[ring_wr_addr>>4] = merge(shadow[ring_wr_addr>>4], ring_wr_data, ring_wr_strb);
+            ring_wr_data_valid <= 1'b0;
+            ring_wr_state = WR_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  function automatic bit ring_quiet();
+    return !ring_rd_busy && !ring_wr_busy && ring_rd_left == 0 && ring_wr_left == 0 &&
+        ring_rd_slot_next < 0 && ring_wr_slot_next < 0 && ring_wr_open.size() == 0 &&
+        ring_resp_q.size() == 0 && ring_err_q.size() == 0 && rd_expect[RD_RING].size() == 0;
+  endfunction
+
   // Test sequence helpers
   function automatic bit all_quiet();
     bit quiet;
     quiet = ctl.rd_idle && ctl.wr_idle && !rvalid && !bvalid && ar_q.size() == 0 &&
         aw_q.size() == 0 && b_q.size() == 0 && rd_req_valid == '0 && wr_req_valid == '0 &&
-        report_q.size() == 0;
+        report_q.size() == 0 && ring_quiet();
     for (int c = 0; c < RD_CLIENTS; c++) begin
       if (rd_left[c] != 0 || rd_expect[c].size() != 0) quiet = 0;
     end
@@ -740,7 +1063,9 @@ module tb_dma;
       if (waited > PHASE_LIMIT) $fatal(1, "%s: no progress", name);
     end
     repeat (4) @(posedge clk);
-    if (!all_quiet() || err_q.size() != 0) $fatal(1, "%s: not quiet at the end", name);
+    if (!all_quiet() || err_q.size() != 0 || ring_err_q.size() != 0) begin
+      $fatal(1, "%s: not quiet at the end", name);
+    end
   endtask
 
   task automatic check_memory(input string name);
@@ -857,14 +1182,78 @@ module tb_dma;
     $display("%s: drained at cycle %0d", name, cycle);
   endtask
 
+  task automatic clear_ring_stats();
+    ring_rd_done = 0;
+    ring_wr_done = 0;
+    ring_overlapped = 0;
+    ring_rd_wait_max = 0;
+    ring_wr_wait_max = 0;
+  endtask
+
+  // Every ring transfer of the phase started while job traffic was open and
+  // ended within the bound
+  task automatic check_ring(input string name, input int transfers);
+    $display("%s: %0d descriptor reads, %0d status writes, longest %0d and %0d cycles", name,
+             ring_rd_done, ring_wr_done, ring_rd_wait_max, ring_wr_wait_max);
+    if (ring_rd_done + ring_wr_done != transfers || ring_overlapped != transfers) begin
+      $fatal(1, "%s: %0d ring transfers, %0d beside job traffic, expected %0d", name,
+             ring_rd_done + ring_wr_done, ring_overlapped, transfers);
+    end
+    if (ring_rd_wait_max > RING_WAIT_LIMIT || ring_wr_wait_max > RING_WAIT_LIMIT) begin
+      $fatal(1, "%s: a ring transfer took more than %0d cycles", name, RING_WAIT_LIMIT);
+    end
+    checks++;
+  endtask
+
+  // Ring slots 0 to 127 answer SLVERR and 128 to 191 DECERR, on every
+  // descriptor beat and on the status beat. Slots 256 to 319 fail on the
+  // last descriptor beat alone.
+  task automatic set_ring_errors();
+    ring_windows.delete();
+    ring_windows.push_back('{lo: RING_RD_BEAT, hi: RING_RD_BEAT + 4 * 128, resp: 2'b10});
+    ring_windows.push_back('{lo: RING_RD_BEAT + 4 * 128, hi: RING_RD_BEAT + 4 * 192, resp: 2'b11
+                           });
+    ring_windows.push_back('{lo: RING_WR_BEAT, hi: RING_WR_BEAT + 4 * 128, resp: 2'b10});
+    ring_windows.push_back('{lo: RING_WR_BEAT + 4 * 128, hi: RING_WR_BEAT + 4 * 192, resp: 2'b11
+                           });
+    for (int slot = 256; slot < 320; slot++) begin
+      ring_windows.push_back('{lo: RING_RD_BEAT + 4 * slot + 2, hi: RING_RD_BEAT + 4 * slot + 3,
+                             resp: 2'($urandom_range(3, 2))});
+    end
+  endtask
+
+  // Ring traffic starts at the falling edge, after the job clients have
+  // taken their start counts
+  task automatic start_ring(input int reads, input int writes);
+    @(negedge clk);
+    ring_rd_left = reads;
+    ring_wr_left = writes;
+  endtask
+
+  task automatic wait_ring_quiet(input string name);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > PHASE_LIMIT) $fatal(1, "%s: ring transfers never finished", name);
+    end while (!ring_quiet());
+  endtask
+
   `include "sn_tb_seed.sv"
 
   initial begin
     real rate;
     longint span;
     seed_random(20261220);
-    for (int i = 0; i < MEM_BEATS; i++) begin
+    for (int i = 0; i < RING_WR_BEAT; i++) begin
       mem[i] = {$urandom, $urandom, $urandom, $urandom};
+      shadow[i] = mem[i];
+    end
+
+    // The ring regions get a fixed pattern, so the draws of the job phases
+    // stay those of a run without ring clients
+    for (int i = RING_WR_BEAT; i < MEM_BEATS; i++) begin
+      for (int w = 0; w < 4; w++) mem[i][32*w+:32] = 32'(4 * i + w) * 32'h9e37_79b9;
       shadow[i] = mem[i];
     end
     rst_n = 1'b0;
@@ -1064,6 +1453,134 @@ module tb_dma;
     check_memory("write stream");
     span = wr_last_beat - wr_first_take + 1;
     $display("write stream: 4000 beats taken in %0d cycles", span);
+    wr_fixed_beats = 0;
+
+    // Ring transfers beside four full read streams and job writes
+    set_bus(150, 150, 100, 100);
+    rd_fixed_words = 2000;
+    rd_gap_max = 0;
+    ring_gap_max = 150;
+    clear_ring_stats();
+    start(25, 12);
+    start_ring(40, 40);
+    wait_quiet("ring beside job streams");
+    check_memory("ring beside job streams");
+    check_ring("ring beside job streams", 80);
+    rd_fixed_words = 0;
+    rd_gap_max = 4;
+
+    // Status writes beside job writers that stall in the middle of a burst
+    wr_valid_pct = 3;
+    wr_fixed_beats = 48;
+    clear_ring_stats();
+    start_write_clients(4, 4, 4);
+    start_ring(30, 30);
+    wait_quiet("ring beside slow writers");
+    check_memory("ring beside slow writers");
+    check_ring("ring beside slow writers", 60);
+    wr_valid_pct   = 100;
+    wr_fixed_beats = 0;
+
+    // Ring errors among job read errors, then among job write errors
+    begin
+      int job_errors;
+      int ring_errors;
+      set_bus(1, 150, 80, 80);
+      set_ring_errors();
+      ring_gap_max = 60;
+      for (int pass = 0; pass < 2; pass++) begin
+        string name;
+        name = (pass == 0) ? "ring and job read errors" : "ring and job write errors";
+        if (pass == 0) begin
+          slv_lo = 100;
+          slv_hi = 140;
+          dec_lo = 2000;
+          dec_hi = 2003;
+        end else begin
+          slv_lo = WR_BASE_BEAT;
+          slv_hi = WR_BASE_BEAT + WR_REGION_BEATS / 2;
+          dec_lo = WR_BASE_BEAT + WR_REGION_BEATS + 1000;
+          dec_hi = WR_BASE_BEAT + WR_REGION_BEATS + 3000;
+        end
+        job_errors  = job_err_reports;
+        ring_errors = ring_rd_err_reports + ring_wr_err_reports;
+        clear_ring_stats();
+        start(30, 15);
+        start_ring(50, 50);
+        wait_quiet(name);
+        check_memory(name);
+        $display("%s: %0d job errors, %0d ring errors, done at cycle %0d", name,
+                 job_err_reports - job_errors,
+                 ring_rd_err_reports + ring_wr_err_reports - ring_errors, cycle);
+        if (job_err_reports == job_errors || ring_rd_err_reports + ring_wr_err_reports == ring_errors)
+          $fatal(1, "%s: no errors of one kind", name);
+      end
+      if (ring_rd_err_reports == 0 || ring_wr_err_reports == 0 || ring_resp_failed == 0)
+        $fatal(
+            1,
+            "ring errors: %0d read, %0d write, %0d failed responses",
+            ring_rd_err_reports,
+            ring_wr_err_reports,
+            ring_resp_failed
+        );
+      slv_lo = 0;
+      slv_hi = 0;
+      dec_lo = 0;
+      dec_hi = 0;
+    end
+
+    // A descriptor read error and a status write error in one cycle. The
+    // write starts at every offset around the read, and one offset makes the
+    // two errors meet in the merge.
+    begin
+      int holds;
+      set_bus(20, 20, 100, 100);
+      holds = ring_err_holds;
+      for (int offset = -12; offset <= 12; offset++) begin
+        @(negedge clk);
+        if (offset < 0) ring_wr_slot_next = 130;
+        else ring_rd_slot_next = 5;
+        repeat ((offset < 0) ? -offset : offset) @(negedge clk);
+        if (offset < 0) ring_rd_slot_next = 5;
+        else ring_wr_slot_next = 130;
+        wait_ring_quiet("ring errors in one cycle");
+      end
+      wait_quiet("ring errors in one cycle");
+      $display("ring errors in one cycle: %0d held, done at cycle %0d", ring_err_holds - holds,
+               cycle);
+      if (ring_err_holds == holds) $fatal(1, "no ring read and write errors met");
+      ring_windows.delete();
+    end
+
+    // Flush while job traffic runs and the ring clients have finished
+    set_bus(1, 150, 70, 70);
+    ring_gap_max = 20;
+    start(30, 20);
+    start_ring(10, 10);
+    wait_ring_quiet("flush after ring transfers");
+    if (!job_busy()) $fatal(1, "job traffic ended before the flush");
+    pulse_flush();
+    wait_quiet("flush after ring transfers");
+    resync_shadow();
+    clear_ring_stats();
+    start(10, 5);
+    start_ring(10, 10);
+    wait_quiet("ring after a flush");
+    check_memory("ring after a flush");
+    check_perf("ring after a flush");
+    if (ring_rd_done != 10 || ring_wr_done != 10) $fatal(1, "ring after a flush: transfers lost");
+    $display("ring after a flush: done at cycle %0d", cycle);
+
+    // Reset with ring transfers open
+    start_ring(30, 30);
+    interrupt_phase("reset with ring traffic", 1, 500);
+    clear_ring_stats();
+    start(10, 5);
+    start_ring(10, 10);
+    wait_quiet("ring after reset");
+    check_memory("ring after reset");
+    if (ring_rd_done != 10 || ring_wr_done != 10) $fatal(1, "ring after reset: transfers lost");
+    $display("ring after reset: done at cycle %0d", cycle);
     check_perf("end");
 
     $display("%0d checks", checks);
