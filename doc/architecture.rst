@@ -20,7 +20,7 @@ Units
    * - ``sn_csr``
      - APB4 registers, ring registers, interrupt, error log, counters
    * - ``sn_cmd``
-     - Ring walk, descriptor checks, job, window and layer loops, completions, abort
+     - Ring walks, descriptor checks, job, window and layer loops, completions, abort, turns of the two sessions
    * - ``sn_dma``
      - AXI4 master, read and write clients, realignment, 4 KiB splits, response errors
    * - ``sn_wld``
@@ -175,6 +175,66 @@ beat of a spill, and ``sn_dma`` lowers ``wr_idle`` in the cycle after it takes
 a beat. So when the flop was loaded with no spill open, the last beat had been
 taken two cycles before and ``wr_idle`` already counted it. The price is one
 cycle at the start of each fill.
+
+Two sessions
+~~~~~~~~~~~~
+
+Each ring has a session in ``sn_cmd``: a walker (``sn_cmd_ring``) with its
+descriptor registers, checks, status write and completion, a fault collector
+(``sn_cmd_fault``) and a job loop (``sn_cmd_job``) with its step and window
+state, status counts and token window. The layer sequencer, ``sn_cmd_shape``
+and the op buses are shared and serve the session that holds the units. The
+walker samples ``LAYER_SWITCH`` when it takes the slot and keeps ``SAVE`` only
+for such a job. The walkers share the ring clients of ``sn_dma`` through
+``sn_cmd_ring_arb``, one transfer at a time from the request to the last beat
+or the write response, ring 0 first. The running job loop alone drives the
+job clients and sees their responses.
+
+The turn scheduler (``sn_cmd_sched``) keeps which session holds the units. A
+session is waiting when its walker has a checked descriptor not yet started
+or its job is parked. With the units free it starts or resumes a waiting job
+at once, ring 0 first. At a boundary of the running session it switches if
+the other session is waiting and otherwise answers go in the same cycle. The
+job loop asks before the next step's random word read or run and before the
+next scoring window's token fill. For a job with ``LAYER_SWITCH`` the layer
+sequencer also asks after every layer's FFN phase, from a state that waits
+for every operation and every spill write response, so nothing of the next
+layer, prefetch included, is out. On park it hands over its context (layer,
+rows, head rows, decode, spill, final norm next).
+
+A switch from the running session (out) to the waiting one (in):
+
+1. Drain: ``rd_idle``, ``wr_idle``, ``panels_empty`` and ``tile_empty``.
+2. At a layer boundary, ``OP_SAVE`` of out's live X rows (every window row of
+   a prefill, row T-1 of a cached decode) in blocks of up to 64 rows to out's
+   ``SAVE``, each after the previous ``done``, then ``wr_idle``.
+3. Swap. A job not yet started starts here as in 1.0, tables included.
+4. ``sn_cmd_shape`` derives ``job_t`` from in's descriptor.
+5. ``OP_TBL_JOB`` when the table tag (``IMAGE``, L, H, F, V, ``P_ROPE`` and a
+   valid bit) differs from in's model. Any ``OP_TBL_JOB`` taken clears the
+   tag and its ``done`` sets it to the loading session's values.
+6. At a layer boundary, ``OP_RESTORE`` of in's rows from its ``SAVE``.
+7. Resume of in's layer sequencer from its context, or of its job loop.
+
+The switch owns the op buses from the park to the resume, so the layer
+sequencer's pending counts never see its operations.
+
+Job bus errors, unit faults and bad tokens go to the collector of the session
+that holds the units, aborts and ring errors to their own ring. Only that
+owner flushes, and its walker drains as in 1.0 before it frees the units. A
+fault without the units (an abort of a parked or waiting job, a failed or
+aborted fetch) lets the walker's own ring transfer end and goes to the status
+write without a flush, and the parked context is dropped. A flush waits while
+a ring transfer is open, and no ring request goes out while a flush is
+pending. A fault of out before the swap ends out's job and in gets the units
+once they are free. If in goes away before the swap, out goes on with its
+rows and tables still on chip. A fault of in after the swap leaves out
+parked, to restore its rows and tables on its next turn.
+
+With ring 1 idle nothing waits: the start grant, the ring grant and the
+boundary answers are combinational, the layer sequencer never enters its
+boundary state, and the status write completes 2 cycles after an OKAY
+response and 4 after an error, as in 1.0.
 
 Matmul path
 -----------

@@ -33,6 +33,8 @@ rtl/dma/sn_dma_arb.sv
 rtl/dma/sn_dma_rd.sv
 rtl/dma/sn_dma_realign.sv
 rtl/dma/sn_dma_wr.sv
+rtl/cmd/sn_cmd_sched.sv
+rtl/cmd/sn_cmd_ring_arb.sv
 rtl/cmd/sn_cmd.sv
 rtl/cmd/sn_cmd_fault.sv
 rtl/cmd/sn_cmd_job.sv

@@ -1,7 +1,11 @@
-// Sequencer: walks the ring, checks each descriptor and runs its job by
-// issuing operations to the units. The ring controller owns the bus while it
-// fetches a descriptor or writes a status block, and the job loop owns it in
-// between, so the read and write clients are shared by a plain select.
+// Sequencer: walks both rings, checks each descriptor and runs the jobs of the
+// two sessions by issuing operations to the units, one session at a time.
+// Each session has its ring walker, its fault collector and its job loop with
+// the window of its tokens. The layer sequencer and the job shape are shared
+// and serve the session that holds the units (run_sel), and the turn
+// scheduler hands the units over at boundaries. The two walkers share the
+// ring bus clients through a small arbiter that keeps one transfer at a time,
+// ring 0 first, and the running job loop alone drives the job bus clients.
 module sn_cmd
   import sn_pkg::*;
 #(
@@ -12,12 +16,15 @@ module sn_cmd
 ) (
     input logic clk,
     input logic rst_n,
-    sn_ring_if.cmd ring,
+    sn_ring_if.cmd ring0,
+    sn_ring_if.cmd ring1,
     sn_perf_if.cmd perf,
     sn_job_if.cmd job,
     sn_dma_ctl_if.cmd dma_ctl,
     sn_dma_rd_if.client dma_rd,
     sn_dma_wr_if.client dma_wr,
+    sn_dma_rd_if.client dma_rd_ring,
+    sn_dma_wr_if.client dma_wr_ring,
     sn_op_if.cmd op_wld,
     sn_op_if.cmd op_tmx,
     sn_op_if.cmd op_nrm,
@@ -30,69 +37,141 @@ module sn_cmd
 
   localparam int UNITS = 6;
   localparam int FFN_ROWS = ffn_block_rows(C_CAP, HEAD_DIM * H_CAP, F_CAP);
+  localparam int CTX_W = LAYER_W + 2 * COUNT_W + 3;
+  localparam int TAG_W = ADDR_W + (LAYER_W + 1) + (HEAD_W + 1) + FDIM_W + VOCAB_W + COUNT_W;
 
-  // Fault collector
-  logic arm;
-  logic arm_bus;
-  logic clear;
-  logic fetching;
-  logic [ADDR_W-1:0] slot_addr;
-  logic fault;
-  code_e fault_code;
-  logic [31:0] fault_detail;
-  logic fault_ring_err;
-  logic flush;
-  logic flush_pending;
-  logic job_wr_open;
+  // Ring registers and completions, one entry per ring
+  logic [RINGS-1:0] r_enable;
+  logic [RINGS-1:0] r_layer_switch;
+  logic [RINGS-1:0][ADDR_W-1:6] r_base;
+  logic [RINGS-1:0][15:0] r_head;
+  logic [RINGS-1:0][15:0] r_tail;
+  logic [RINGS-1:0] r_abort;
+  logic [RINGS-1:0] r_busy;
+  logic [RINGS-1:0] r_complete;
+  code_e r_code[RINGS];
+  logic [RINGS-1:0][31:0] r_detail;
+  logic [RINGS-1:0] r_ring_err;
+
+  // Walkers
+  logic [RINGS-1:0] w_arm;
+  logic [RINGS-1:0] w_arm_bus;
+  logic [RINGS-1:0] w_clear;
+  logic [RINGS-1:0] w_fetching;
+  logic [RINGS-1:0][ADDR_W-1:0] w_slot_addr;
+  mode_e w_mode[RINGS];
+  logic [RINGS-1:0] w_kv_en;
+  logic [RINGS-1:0][LAYER_W:0] w_layers;
+  logic [RINGS-1:0][HEAD_W:0] w_heads;
+  logic [RINGS-1:0][FDIM_W-1:0] w_ffn;
+  logic [RINGS-1:0][VOCAB_W-1:0] w_vocab;
+  logic [RINGS-1:0][COUNT_W-1:0] w_window;
+  logic [RINGS-1:0][COUNT_W-1:0] w_p_rope;
+  logic [RINGS-1:0][SEQ_W-1:0] w_prompt;
+  logic [RINGS-1:0][SEQ_W-1:0] w_count;
+  logic [RINGS-1:0][ADDR_W-1:0] w_image;
+  logic [RINGS-1:0][ADDR_W-1:0] w_tokens;
+  logic [RINGS-1:0][ADDR_W-1:0] w_logits;
+  logic [RINGS-1:0][ADDR_W-1:0] w_kv;
+  logic [RINGS-1:0][ADDR_W-1:0] w_random;
+  logic [RINGS-1:0] w_layer_switch;
+  logic [RINGS-1:0][ADDR_W-1:0] w_save;
+  logic [RINGS-1:0][TAG_W-1:0] w_tag;
+  logic [RINGS-1:0] w_start_req;
+  logic [RINGS-1:0] w_release;
+  logic [RINGS-1:0] w_job_start;
+  logic [RINGS-1:0] w_bus_want;
+  logic [RINGS-1:0] w_bus_open;
+  logic [RINGS-1:0] w_rd_valid;
+  logic [RINGS-1:0][ADDR_W-1:0] w_rd_addr;
+  logic [RINGS-1:0][DMA_WORDS_W-1:0] w_rd_words;
+  logic [RINGS-1:0] w_wr_valid;
+  logic [RINGS-1:0][ADDR_W-1:0] w_wr_addr;
+  logic [RINGS-1:0][DMA_BEATS_W-1:0] w_wr_beats;
+  logic [RINGS-1:0] w_wr_data_valid;
+  logic [RINGS-1:0][BEAT_W-1:0] w_wr_data;
+  logic [RINGS-1:0][BEAT_BYTES-1:0] w_wr_strb;
+  logic [RINGS-1:0] w_wr_last;
+
+  // Fault collectors
+  logic [RINGS-1:0] f_fault;
+  code_e f_code[RINGS];
+  logic [RINGS-1:0][31:0] f_detail;
+  logic [RINGS-1:0] f_ring_err;
+  logic [RINGS-1:0] f_flush;
+  logic [RINGS-1:0] f_flush_pending;
+  logic [RINGS-1:0] f_code_open;
   logic [UNITS-1:0] unit_fault;
   logic [UNITS-1:0][7:0] unit_code;
   logic [UNITS-1:0][31:0] unit_data;
-  logic token_err;
-  logic [SEQ_W-1:0] token_err_index;
+  logic halt;
+  logic flush;
 
-  // Descriptor fields
-  mode_e mode;
-  logic kv_en;
-  logic [LAYER_W:0] layers;
-  logic [HEAD_W:0] heads;
-  logic [FDIM_W-1:0] ffn;
-  logic [VOCAB_W-1:0] vocab;
-  logic [COUNT_W-1:0] window_cap;
-  logic [COUNT_W-1:0] p_rope;
-  logic [SEQ_W-1:0] prompt;
-  logic [SEQ_W-1:0] count;
-  logic [ADDR_W-1:0] image;
-  logic [ADDR_W-1:0] tokens;
-  logic [ADDR_W-1:0] logits;
-  logic [ADDR_W-1:0] kv;
-  logic [ADDR_W-1:0] random;
+  // Job loops
+  logic [RINGS-1:0] j_done;
+  logic [RINGS-1:0][SEQ_W-1:0] j_generated;
+  logic [RINGS-1:0][SEQ_W-1:0] j_scored;
+  logic [RINGS-1:0] j_shape_start;
+  logic [RINGS-1:0] j_bnd_req;
+  logic [RINGS-1:0] j_run_valid;
+  logic [RINGS-1:0] j_run_prefill;
+  logic [RINGS-1:0] j_run_last_only;
+  logic [RINGS-1:0] j_run_decode;
+  logic [RINGS-1:0] j_run_spill;
+  logic [RINGS-1:0][COUNT_W-1:0] j_run_rows;
+  logic [RINGS-1:0][COUNT_W-1:0] j_run_head_first;
+  logic [RINGS-1:0] j_tok_rd_valid;
+  logic [RINGS-1:0][TOKEN_W-1:0] j_tok_rd_token;
+  logic [RINGS-1:0][ADDR_W-1:0] j_logit_addr;
+  logic [RINGS-1:0][31:0] j_rand_word;
+  logic [RINGS-1:0] j_rd_valid;
+  logic [RINGS-1:0][ADDR_W-1:0] j_rd_addr;
+  logic [RINGS-1:0][DMA_WORDS_W-1:0] j_rd_words;
+  logic [RINGS-1:0] j_wr_valid;
+  logic [RINGS-1:0][ADDR_W-1:0] j_wr_addr;
+  logic [RINGS-1:0][DMA_BEATS_W-1:0] j_wr_beats;
+  logic [RINGS-1:0] j_wr_data_valid;
+  logic [RINGS-1:0][BEAT_W-1:0] j_wr_data;
+  logic [RINGS-1:0][BEAT_BYTES-1:0] j_wr_strb;
+  logic [RINGS-1:0] j_wr_last;
+  logic [RINGS-1:0] j_wr_open;
+  logic [RINGS-1:0] j_token_err;
+  logic [RINGS-1:0][SEQ_W-1:0] j_token_err_index;
 
-  // Job loop
+  // Scheduler
+  logic held;
+  logic run_sel;
+  logic [RINGS-1:0] own;
+  logic [RINGS-1:0] own_next;
+  logic [RINGS-1:0] start_gnt;
+  logic [RINGS-1:0] parked;
+  logic [RINGS-1:0] waiting;
+  logic job_bnd_go;
+  logic [RINGS-1:0] job_resume;
+  logic layer_bnd_req;
+  logic layer_bnd_go;
+  logic layer_bnd_park;
+  logic [CTX_W-1:0] park_ctx;
+  logic layer_resume;
+  logic [CTX_W-1:0] resume_ctx;
+  logic sw_shape_start;
+  logic sw_bus;
+  op_t sw_op;
+  logic sw_wld_valid;
+  logic sw_spm_valid;
+  logic tbl_take;
+  logic swap;
+
+  // Shape and layer sequencer
   job_t shape;
-  logic job_start;
-  logic job_done;
   logic shape_start;
+  logic shape_sel;
   logic shape_done;
-  logic [SEQ_W-1:0] generated;
-  logic [SEQ_W-1:0] scored;
-
-  // Layer sequencer
-  logic run_valid;
-  logic run_prefill;
-  logic run_last_only;
-  logic run_decode;
-  logic run_spill;
-  logic [COUNT_W-1:0] run_rows;
-  logic [COUNT_W-1:0] run_head_first;
   logic run_done;
   logic tok_rd;
   logic [POS_W-1:0] tok_rd_row;
-  logic tok_rd_valid;
-  logic [TOKEN_W-1:0] tok_rd_token;
   logic head_done;
   logic [TOKEN_W-1:0] head_token;
-  logic [ADDR_W-1:0] logit_addr;
-  logic [31:0] rand_word;
   op_t op;
   logic wld_valid;
   logic tmx_valid;
@@ -101,95 +180,28 @@ module sn_cmd
   logic head_valid;
   logic spm_valid;
 
-  // Bus clients of the two owners
-  logic ring_rd_valid;
-  logic [ADDR_W-1:0] ring_rd_addr;
-  logic [DMA_WORDS_W-1:0] ring_rd_words;
-  logic ring_wr_valid;
-  logic [ADDR_W-1:0] ring_wr_addr;
-  logic [DMA_BEATS_W-1:0] ring_wr_beats;
-  logic ring_wr_data_valid;
-  logic [BEAT_W-1:0] ring_wr_data;
-  logic [BEAT_BYTES-1:0] ring_wr_strb;
-  logic ring_wr_last;
-  logic job_rd_valid;
-  logic [ADDR_W-1:0] job_rd_addr;
-  logic [DMA_WORDS_W-1:0] job_rd_words;
-  logic job_wr_valid;
-  logic [ADDR_W-1:0] job_wr_addr;
-  logic [DMA_BEATS_W-1:0] job_wr_beats;
-  logic job_wr_data_valid;
-  logic [BEAT_W-1:0] job_wr_data;
-  logic [BEAT_BYTES-1:0] job_wr_strb;
-  logic job_wr_last;
-  logic ring_owns_wr;
+  // Ring bus
+  logic [RINGS-1:0] bus_gnt;
+  logic bus_block;
+  logic ring_open;
 
-  sn_cmd_ring #(
-      .C_CAP(C_CAP),
-      .H_CAP(H_CAP),
-      .F_CAP(F_CAP),
-      .P_ROPE_CAP(P_ROPE_CAP)
-  ) u_ring (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ring_enable(ring.enable),
-      .ring_base(ring.base),
-      .ring_head(ring.head),
-      .ring_tail(ring.tail),
-      .busy(ring.busy),
-      .complete(ring.complete),
-      .complete_code(ring.complete_code),
-      .complete_detail(ring.complete_detail),
-      .complete_ring_err(ring.complete_ring_err),
-      .rd_req_valid(ring_rd_valid),
-      .rd_req_ready(dma_rd.req_ready),
-      .rd_req_addr(ring_rd_addr),
-      .rd_req_words(ring_rd_words),
-      .rd_data_valid(dma_rd.data_valid),
-      .rd_data(dma_rd.data),
-      .rd_data_last(dma_rd.data_last),
-      .wr_req_valid(ring_wr_valid),
-      .wr_req_ready(dma_wr.req_ready),
-      .wr_req_addr(ring_wr_addr),
-      .wr_req_beats(ring_wr_beats),
-      .wr_data_valid(ring_wr_data_valid),
-      .wr_data_ready(dma_wr.data_ready),
-      .wr_data(ring_wr_data),
-      .wr_strb(ring_wr_strb),
-      .wr_data_last(ring_wr_last),
-      .dma_rd_idle(dma_ctl.rd_idle),
-      .dma_wr_idle(dma_ctl.wr_idle),
-      .dma_err(dma_ctl.err),
-      .arm(arm),
-      .arm_bus(arm_bus),
-      .clear(clear),
-      .fetching(fetching),
-      .slot_addr(slot_addr),
-      .fault(fault),
-      .flush_pending(flush_pending),
-      .fault_code(fault_code),
-      .fault_detail(fault_detail),
-      .fault_ring_err(fault_ring_err),
-      .mode(mode),
-      .kv_en(kv_en),
-      .layers(layers),
-      .heads(heads),
-      .ffn(ffn),
-      .vocab(vocab),
-      .window_cap(window_cap),
-      .p_rope(p_rope),
-      .prompt(prompt),
-      .count(count),
-      .image(image),
-      .tokens(tokens),
-      .logits(logits),
-      .kv(kv),
-      .random(random),
-      .job_start(job_start),
-      .job_done(job_done),
-      .generated(generated),
-      .scored(scored)
-  );
+  // Ring register flattening
+  assign r_enable = {ring1.enable, ring0.enable};
+  assign r_layer_switch = {ring1.layer_switch, ring0.layer_switch};
+  assign r_base = {ring1.base, ring0.base};
+  assign r_head = {ring1.head, ring0.head};
+  assign r_tail = {ring1.tail, ring0.tail};
+  assign r_abort = {ring1.abort, ring0.abort};
+  assign ring0.busy = r_busy[0];
+  assign ring0.complete = r_complete[0];
+  assign ring0.complete_code = r_code[0];
+  assign ring0.complete_detail = r_detail[0];
+  assign ring0.complete_ring_err = r_ring_err[0];
+  assign ring1.busy = r_busy[1];
+  assign ring1.complete = r_complete[1];
+  assign ring1.complete_code = r_code[1];
+  assign ring1.complete_detail = r_detail[1];
+  assign ring1.complete_ring_err = r_ring_err[1];
 
   // Unit faults in a fixed order: wld, tmx, nrm, att, head, spm
   assign unit_fault = {
@@ -212,155 +224,338 @@ module sn_cmd
     op_wld.fault_data
   };
 
-  sn_cmd_fault #(
-      .UNITS(UNITS)
-  ) u_fault (
-      .clk(clk),
-      .rst_n(rst_n),
-      .arm(arm),
-      .arm_bus(arm_bus),
-      .clear(clear),
-      .fetching(fetching),
-      .slot_addr(slot_addr),
-      .desc_err(dma_rd.data_valid && dma_rd.data_err),
-      .unit_fault(unit_fault),
-      .unit_code(unit_code),
-      .unit_data(unit_data),
-      .dma_err(dma_ctl.err),
-      .dma_err_code(dma_ctl.err_code),
-      .dma_err_addr(dma_ctl.err_addr),
-      .token_err(token_err),
-      .token_err_index(token_err_index),
-      .ring_abort(ring.abort),
-      .flush_hold(job_wr_open),
-      .fault(fault),
-      .fault_code(fault_code),
-      .fault_detail(fault_detail),
-      .fault_ring_err(fault_ring_err),
-      .flush(flush),
-      .flush_pending(flush_pending)
-  );
-
+  // Only the owner of the units halts them and flushes
+  assign halt = (f_fault & own) != '0;
+  assign flush = f_flush != '0;
   assign job.flush = flush;
   assign dma_ctl.flush = flush;
-  assign perf.job_active = ring.busy;
+  assign perf.job_active = r_busy != '0;
+
+  // Ring bus. No new request is presented while a flush is pending or
+  // raised, and a flush waits while a ring transfer is open, so a flush never
+  // touches ring traffic.
+  assign bus_block = (f_flush_pending != '0) || flush;
+  assign ring_open = w_bus_open != '0;
+
+  sn_cmd_ring_arb u_ring_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want(w_bus_want),
+      .gnt(bus_gnt),
+      .rd_valid(w_rd_valid),
+      .rd_addr(w_rd_addr),
+      .rd_words(w_rd_words),
+      .wr_valid(w_wr_valid),
+      .wr_addr(w_wr_addr),
+      .wr_beats(w_wr_beats),
+      .wr_data_valid(w_wr_data_valid),
+      .wr_data(w_wr_data),
+      .wr_strb(w_wr_strb),
+      .wr_last(w_wr_last),
+      .dma_rd(dma_rd_ring),
+      .dma_wr(dma_wr_ring)
+  );
+
+  // Sessions
+  for (genvar s = 0; s < RINGS; s++) begin : g_ses
+    sn_cmd_ring #(
+        .C_CAP(C_CAP),
+        .H_CAP(H_CAP),
+        .F_CAP(F_CAP),
+        .P_ROPE_CAP(P_ROPE_CAP)
+    ) u_ring (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ring_enable(r_enable[s]),
+        .ring_layer_switch(r_layer_switch[s]),
+        .ring_base(r_base[s]),
+        .ring_head(r_head[s]),
+        .ring_tail(r_tail[s]),
+        .busy(r_busy[s]),
+        .complete(r_complete[s]),
+        .complete_code(r_code[s]),
+        .complete_detail(r_detail[s]),
+        .complete_ring_err(r_ring_err[s]),
+        .bus_want(w_bus_want[s]),
+        .bus_gnt(bus_gnt[s]),
+        .bus_block(bus_block),
+        .bus_open(w_bus_open[s]),
+        .rd_req_valid(w_rd_valid[s]),
+        .rd_req_ready(dma_rd_ring.req_ready),
+        .rd_req_addr(w_rd_addr[s]),
+        .rd_req_words(w_rd_words[s]),
+        .rd_data_valid(dma_rd_ring.data_valid && bus_gnt[s]),
+        .rd_data(dma_rd_ring.data),
+        .rd_data_last(dma_rd_ring.data_last),
+        .rd_data_err(dma_rd_ring.data_err),
+        .wr_req_valid(w_wr_valid[s]),
+        .wr_req_ready(dma_wr_ring.req_ready),
+        .wr_req_addr(w_wr_addr[s]),
+        .wr_req_beats(w_wr_beats[s]),
+        .wr_data_valid(w_wr_data_valid[s]),
+        .wr_data_ready(dma_wr_ring.data_ready && bus_gnt[s]),
+        .wr_data(w_wr_data[s]),
+        .wr_strb(w_wr_strb[s]),
+        .wr_data_last(w_wr_last[s]),
+        .wr_resp(dma_ctl.ring_wr_resp && bus_gnt[s]),
+        .wr_resp_ok(dma_ctl.ring_wr_ok),
+        .dma_rd_idle(dma_ctl.rd_idle),
+        .dma_wr_idle(dma_ctl.wr_idle),
+        .arm(w_arm[s]),
+        .arm_bus(w_arm_bus[s]),
+        .clear(w_clear[s]),
+        .fetching(w_fetching[s]),
+        .slot_addr(w_slot_addr[s]),
+        .fault(f_fault[s]),
+        .flush_pending(f_flush_pending[s]),
+        .code_open(f_code_open[s]),
+        .fault_code(f_code[s]),
+        .fault_detail(f_detail[s]),
+        .fault_ring_err(f_ring_err[s]),
+        .mode(w_mode[s]),
+        .kv_en(w_kv_en[s]),
+        .layers(w_layers[s]),
+        .heads(w_heads[s]),
+        .ffn(w_ffn[s]),
+        .vocab(w_vocab[s]),
+        .window_cap(w_window[s]),
+        .p_rope(w_p_rope[s]),
+        .prompt(w_prompt[s]),
+        .count(w_count[s]),
+        .image(w_image[s]),
+        .tokens(w_tokens[s]),
+        .logits(w_logits[s]),
+        .kv(w_kv[s]),
+        .random(w_random[s]),
+        .layer_switch(w_layer_switch[s]),
+        .save_addr(w_save[s]),
+        .start_req(w_start_req[s]),
+        .start_gnt(start_gnt[s]),
+        .own(own[s]),
+        .release_units(w_release[s]),
+        .job_start(w_job_start[s]),
+        .job_done(j_done[s]),
+        .generated(j_generated[s]),
+        .scored(j_scored[s])
+    );
+
+    assign w_tag[s] = {w_image[s], w_layers[s], w_heads[s], w_ffn[s], w_vocab[s], w_p_rope[s]};
+
+    // Job bus errors, unit faults and bad tokens belong to the owner
+    sn_cmd_fault #(
+        .UNITS(UNITS)
+    ) u_fault (
+        .clk(clk),
+        .rst_n(rst_n),
+        .arm(w_arm[s]),
+        .arm_bus(w_arm_bus[s]),
+        .clear(w_clear[s]),
+        .owner(own_next[s]),
+        .fetching(w_fetching[s]),
+        .slot_addr(w_slot_addr[s]),
+        .desc_err(dma_rd_ring.data_valid && dma_rd_ring.data_err && bus_gnt[s]),
+        .ring_err(dma_ctl.ring_err),
+        .ring_err_code(dma_ctl.ring_err_code),
+        .unit_fault(own[s] ? unit_fault : '0),
+        .unit_code(unit_code),
+        .unit_data(unit_data),
+        .dma_err(dma_ctl.err && own[s]),
+        .dma_err_code(dma_ctl.err_code),
+        .dma_err_addr(dma_ctl.err_addr),
+        .token_err(j_token_err[s]),
+        .token_err_index(j_token_err_index[s]),
+        .ring_abort(r_abort[s]),
+        .flush_hold(ring_open || j_wr_open[s]),
+        .fault(f_fault[s]),
+        .fault_code(f_code[s]),
+        .fault_detail(f_detail[s]),
+        .fault_ring_err(f_ring_err[s]),
+        .flush(f_flush[s]),
+        .flush_pending(f_flush_pending[s]),
+        .code_open(f_code_open[s])
+    );
+
+    // The job loop of the session, fed from its own descriptor. Only the
+    // running session sees the shared units, the job bus and its responses.
+    sn_cmd_job #(
+        .C_CAP(C_CAP)
+    ) u_job (
+        .clk(clk),
+        .rst_n(rst_n),
+        .halt(f_fault[s]),
+        .clear(w_clear[s]),
+        .start(w_job_start[s]),
+        .bnd_req(j_bnd_req[s]),
+        .bnd_go(job_bnd_go),
+        .resume(job_resume[s]),
+        .prompt(w_prompt[s]),
+        .count(w_count[s]),
+        .scoring_mode(w_mode[s] == MODE_SCORING),
+        .sampled_mode(w_mode[s] == MODE_SAMPLED),
+        .kv_mode(w_kv_en[s]),
+        .window_cap(w_window[s]),
+        .vocab(w_vocab[s]),
+        .tokens_base(w_tokens[s]),
+        .logits_base(w_logits[s]),
+        .rand_base(w_random[s]),
+        .done(j_done[s]),
+        .generated(j_generated[s]),
+        .scored(j_scored[s]),
+        .shape_start(j_shape_start[s]),
+        .shape_done(shape_done && run_sel == 1'(s)),
+        .run_valid(j_run_valid[s]),
+        .run_prefill(j_run_prefill[s]),
+        .run_last_only(j_run_last_only[s]),
+        .run_decode(j_run_decode[s]),
+        .run_spill(j_run_spill[s]),
+        .run_rows(j_run_rows[s]),
+        .run_head_first(j_run_head_first[s]),
+        .run_done(run_done && run_sel == 1'(s)),
+        .tok_rd(tok_rd && run_sel == 1'(s)),
+        .tok_rd_row(tok_rd_row),
+        .tok_rd_valid(j_tok_rd_valid[s]),
+        .tok_rd_token(j_tok_rd_token[s]),
+        .head_done(head_done && run_sel == 1'(s)),
+        .head_token(head_token),
+        .logit_addr(j_logit_addr[s]),
+        .rand_word(j_rand_word[s]),
+        .rd_req_valid(j_rd_valid[s]),
+        .rd_req_ready(dma_rd.req_ready && run_sel == 1'(s)),
+        .rd_req_addr(j_rd_addr[s]),
+        .rd_req_words(j_rd_words[s]),
+        .rd_data_valid(dma_rd.data_valid && run_sel == 1'(s)),
+        .rd_data(dma_rd.data),
+        .wr_req_valid(j_wr_valid[s]),
+        .wr_req_ready(dma_wr.req_ready && run_sel == 1'(s)),
+        .wr_req_addr(j_wr_addr[s]),
+        .wr_req_beats(j_wr_beats[s]),
+        .wr_data_valid(j_wr_data_valid[s]),
+        .wr_data_ready(dma_wr.data_ready && run_sel == 1'(s)),
+        .wr_data(j_wr_data[s]),
+        .wr_strb(j_wr_strb[s]),
+        .wr_data_last(j_wr_last[s]),
+        .wr_open(j_wr_open[s]),
+        .dma_wr_idle(dma_ctl.wr_idle),
+        .dma_err(dma_ctl.err && own[s]),
+        .resp_token(dma_ctl.resp_token && run_sel == 1'(s)),
+        .resp_row(dma_ctl.resp_row && run_sel == 1'(s)),
+        .resp_last(dma_ctl.resp_last),
+        .resp_ok(dma_ctl.resp_ok),
+        .token_err(j_token_err[s]),
+        .token_err_index(j_token_err_index[s])
+    );
+  end
+
+  // Turn scheduler and switch
+  sn_cmd_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_req(w_start_req),
+      .start_gnt(start_gnt),
+      .fault(f_fault),
+      .release_units(w_release),
+      .save_addr(w_save),
+      .tag_of(w_tag),
+      .held(held),
+      .run_sel(run_sel),
+      .own(own),
+      .own_next(own_next),
+      .parked(parked),
+      .waiting(waiting),
+      .job_bnd_req(j_bnd_req[run_sel]),
+      .job_bnd_go(job_bnd_go),
+      .job_resume(job_resume),
+      .layer_bnd_req(layer_bnd_req),
+      .layer_bnd_go(layer_bnd_go),
+      .layer_bnd_park(layer_bnd_park),
+      .park_ctx(park_ctx),
+      .layer_resume(layer_resume),
+      .resume_ctx(resume_ctx),
+      .shape_start(sw_shape_start),
+      .shape_done(shape_done),
+      .halt(halt),
+      .flush(flush),
+      .dma_rd_idle(dma_ctl.rd_idle),
+      .dma_wr_idle(dma_ctl.wr_idle),
+      .panels_empty(job.panels_empty),
+      .tile_empty(job.tile_empty),
+      .sw_bus(sw_bus),
+      .sw_op(sw_op),
+      .sw_wld_valid(sw_wld_valid),
+      .wld_ready(op_wld.ready),
+      .wld_done(op_wld.done),
+      .sw_spm_valid(sw_spm_valid),
+      .spm_ready(op_spm.ready),
+      .spm_done(op_spm.done),
+      .tbl_take(tbl_take),
+      .swap(swap)
+  );
+
+  assign tbl_take = op_wld.valid && op_wld.ready && (op_wld.op.kind == OP_TBL_JOB);
+
+  // Job shape of the session that starts or takes the units. A job start
+  // asks in the cycle of its grant, before run_sel follows.
+  assign shape_start = (j_shape_start != '0) || sw_shape_start;
+  assign shape_sel = j_shape_start[1] || (!j_shape_start[0] && run_sel);
 
   sn_cmd_shape u_shape (
       .clk(clk),
       .rst_n(rst_n),
-      .halt(fault),
+      .halt(halt),
       .start(shape_start),
-      .mode(mode),
-      .kv_en(kv_en),
-      .layers(layers),
-      .heads(heads),
-      .ffn(ffn),
-      .vocab(vocab),
-      .window_cap(window_cap),
-      .p_rope(p_rope),
-      .image(image),
-      .tokens(tokens),
-      .logits(logits),
-      .kv(kv),
-      .random(random),
+      .mode(w_mode[shape_sel]),
+      .kv_en(w_kv_en[shape_sel]),
+      .layers(w_layers[shape_sel]),
+      .heads(w_heads[shape_sel]),
+      .ffn(w_ffn[shape_sel]),
+      .vocab(w_vocab[shape_sel]),
+      .window_cap(w_window[shape_sel]),
+      .p_rope(w_p_rope[shape_sel]),
+      .image(w_image[shape_sel]),
+      .tokens(w_tokens[shape_sel]),
+      .logits(w_logits[shape_sel]),
+      .kv(w_kv[shape_sel]),
+      .random(w_random[shape_sel]),
       .job(shape),
       .done(shape_done)
   );
 
   assign job.job = shape;
 
-  sn_cmd_job #(
-      .C_CAP(C_CAP)
-  ) u_job (
-      .clk(clk),
-      .rst_n(rst_n),
-      .halt(fault),
-      .clear(clear),
-      .start(job_start),
-      .prompt(prompt),
-      .count(count),
-      .scoring_mode(shape.mode == MODE_SCORING),
-      .sampled_mode(shape.mode == MODE_SAMPLED),
-      .kv_mode(shape.kv_en),
-      .window_cap(shape.c),
-      .vocab(shape.v),
-      .tokens_base(shape.tokens_base),
-      .logits_base(shape.logits_base),
-      .rand_base(shape.rand_base),
-      .done(job_done),
-      .generated(generated),
-      .scored(scored),
-      .shape_start(shape_start),
-      .shape_done(shape_done),
-      .run_valid(run_valid),
-      .run_prefill(run_prefill),
-      .run_last_only(run_last_only),
-      .run_decode(run_decode),
-      .run_spill(run_spill),
-      .run_rows(run_rows),
-      .run_head_first(run_head_first),
-      .run_done(run_done),
-      .tok_rd(tok_rd),
-      .tok_rd_row(tok_rd_row),
-      .tok_rd_valid(tok_rd_valid),
-      .tok_rd_token(tok_rd_token),
-      .head_done(head_done),
-      .head_token(head_token),
-      .logit_addr(logit_addr),
-      .rand_word(rand_word),
-      .rd_req_valid(job_rd_valid),
-      .rd_req_ready(dma_rd.req_ready),
-      .rd_req_addr(job_rd_addr),
-      .rd_req_words(job_rd_words),
-      .rd_data_valid(dma_rd.data_valid),
-      .rd_data(dma_rd.data),
-      .wr_req_valid(job_wr_valid),
-      .wr_req_ready(dma_wr.req_ready),
-      .wr_req_addr(job_wr_addr),
-      .wr_req_beats(job_wr_beats),
-      .wr_data_valid(job_wr_data_valid),
-      .wr_data_ready(dma_wr.data_ready),
-      .wr_data(job_wr_data),
-      .wr_strb(job_wr_strb),
-      .wr_data_last(job_wr_last),
-      .wr_open(job_wr_open),
-      .dma_wr_idle(dma_ctl.wr_idle),
-      .dma_err(dma_ctl.err),
-      .resp_token(dma_ctl.resp_token),
-      .resp_row(dma_ctl.resp_row),
-      .resp_last(dma_ctl.resp_last),
-      .resp_ok(dma_ctl.resp_ok),
-      .token_err(token_err),
-      .token_err_index(token_err_index)
-  );
-
   sn_cmd_layer #(
       .FFN_ROWS(FFN_ROWS)
   ) u_layer (
       .clk(clk),
       .rst_n(rst_n),
-      .halt(fault),
-      .run_valid(run_valid),
-      .run_prefill(run_prefill),
-      .run_last_only(run_last_only),
-      .run_decode(run_decode),
-      .run_spill(run_spill),
-      .run_rows(run_rows),
-      .run_head_first(run_head_first),
+      .halt(halt),
+      .run_valid(j_run_valid[run_sel]),
+      .run_prefill(j_run_prefill[run_sel]),
+      .run_last_only(j_run_last_only[run_sel]),
+      .run_decode(j_run_decode[run_sel]),
+      .run_spill(j_run_spill[run_sel]),
+      .run_rows(j_run_rows[run_sel]),
+      .run_head_first(j_run_head_first[run_sel]),
       .layers(shape.layers),
-      .logit_addr(logit_addr),
-      .rand_word(rand_word),
+      .logit_addr(j_logit_addr[run_sel]),
+      .rand_word(j_rand_word[run_sel]),
       .run_done(run_done),
+      .layer_switch(w_layer_switch[run_sel]),
+      .bnd_req(layer_bnd_req),
+      .bnd_go(layer_bnd_go),
+      .bnd_park(layer_bnd_park),
+      .park_ctx(park_ctx),
+      .resume_valid(layer_resume),
+      .resume_ctx(resume_ctx),
       .tok_rd(tok_rd),
       .tok_rd_row(tok_rd_row),
-      .tok_rd_valid(tok_rd_valid),
-      .tok_rd_token(tok_rd_token),
+      .tok_rd_valid(j_tok_rd_valid[run_sel]),
+      .tok_rd_token(j_tok_rd_token[run_sel]),
       .head_done(head_done),
       .head_token(head_token),
       .op(op),
       .wld_valid(wld_valid),
-      .wld_ready(op_wld.ready),
-      .wld_done(op_wld.done),
+      .wld_ready(op_wld.ready && !sw_bus),
+      .wld_done(op_wld.done && !sw_bus),
       .tmx_valid(tmx_valid),
       .tmx_ready(op_tmx.ready),
       .tmx_done(op_tmx.done),
@@ -375,42 +570,38 @@ module sn_cmd
       .head_op_done(op_head.done),
       .head_data(op_head.done_data[TOKEN_W-1:0]),
       .spm_valid(spm_valid),
-      .spm_ready(op_spm.ready),
-      .spm_done(op_spm.done),
+      .spm_ready(op_spm.ready && !sw_bus),
+      .spm_done(op_spm.done && !sw_bus),
       .bus_wr_idle(dma_ctl.wr_idle),
       .sink_kv_done(sink_kv.last_done),
       .sink_ffn_done(sink_ffn.last_done)
   );
 
-  // Operation issue
-  assign op_wld.valid = wld_valid;
-  assign op_wld.op = op;
-  assign op_tmx.valid = tmx_valid;
+  // Operation issue: the switch owns the op bus from the park to the resume
+  assign op_wld.valid = sw_bus ? sw_wld_valid : wld_valid;
+  assign op_wld.op = sw_bus ? sw_op : op;
+  assign op_tmx.valid = tmx_valid && !sw_bus;
   assign op_tmx.op = op;
-  assign op_nrm.valid = nrm_valid;
+  assign op_nrm.valid = nrm_valid && !sw_bus;
   assign op_nrm.op = op;
-  assign op_att.valid = att_valid;
+  assign op_att.valid = att_valid && !sw_bus;
   assign op_att.op = op;
-  assign op_head.valid = head_valid;
+  assign op_head.valid = head_valid && !sw_bus;
   assign op_head.op = op;
+  assign op_spm.valid = sw_bus ? sw_spm_valid : spm_valid;
+  assign op_spm.op = sw_bus ? sw_op : op;
 
-  assign op_spm.valid = spm_valid;
-  assign op_spm.op = op;
-
-  // Bus select
-  assign dma_rd.req_valid = fetching ? ring_rd_valid : job_rd_valid;
-  assign dma_rd.req_addr = fetching ? ring_rd_addr : job_rd_addr;
-  assign dma_rd.req_words = fetching ? ring_rd_words : job_rd_words;
-
-  // Every job write is a token write, and the ring writes only status blocks
-  assign ring_owns_wr = ring_wr_valid || ring_wr_data_valid;
-  assign dma_ctl.wr_token = !ring_owns_wr;
-  assign dma_wr.req_valid = ring_owns_wr ? ring_wr_valid : job_wr_valid;
-  assign dma_wr.req_addr = ring_owns_wr ? ring_wr_addr : job_wr_addr;
-  assign dma_wr.req_beats = ring_owns_wr ? ring_wr_beats : job_wr_beats;
-  assign dma_wr.data_valid = ring_owns_wr ? ring_wr_data_valid : job_wr_data_valid;
-  assign dma_wr.data = ring_owns_wr ? ring_wr_data : job_wr_data;
-  assign dma_wr.strb = ring_owns_wr ? ring_wr_strb : job_wr_strb;
-  assign dma_wr.data_last = ring_owns_wr ? ring_wr_last : job_wr_last;
+  // Job bus: the running session alone. Every job write is a token write.
+  assign dma_rd.req_valid = j_rd_valid[run_sel];
+  assign dma_rd.req_addr = j_rd_addr[run_sel];
+  assign dma_rd.req_words = j_rd_words[run_sel];
+  assign dma_ctl.wr_token = 1'b1;
+  assign dma_wr.req_valid = j_wr_valid[run_sel];
+  assign dma_wr.req_addr = j_wr_addr[run_sel];
+  assign dma_wr.req_beats = j_wr_beats[run_sel];
+  assign dma_wr.data_valid = j_wr_data_valid[run_sel];
+  assign dma_wr.data = j_wr_data[run_sel];
+  assign dma_wr.strb = j_wr_strb[run_sel];
+  assign dma_wr.data_last = j_wr_last[run_sel];
 
 endmodule

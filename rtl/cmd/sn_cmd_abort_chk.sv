@@ -1,4 +1,6 @@
-// Assertions for an abort: the job drains the bus and completes in time
+// Assertions for an abort of one ring: the job drains the bus and completes
+// in time. While the other ring is busy its traffic shares the bus, so the
+// bus checks hold for a ring whose partner is idle.
 module sn_cmd_abort_chk
   import sn_pkg::*;
 (
@@ -6,6 +8,7 @@ module sn_cmd_abort_chk
     input logic rst_n,
     input logic abort,
     input logic busy,
+    input logic other_busy,
     input logic complete,
     input logic [ADDR_W-1:6] ring_base,
     input logic [15:0] ring_head,
@@ -83,22 +86,49 @@ module sn_cmd_abort_chk
 
   a_abort_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (abort_open && complete) |-> (reads_open == '0 && writes_open == '0 && status_sent));
+      (abort_open && complete && !other_busy) |-> (reads_open == '0 && writes_open == '0 &&
+      status_sent));
+  a_abort_status_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) (abort_open && complete) |-> status_sent);
 
   // Nothing of the job is written after its status block
   a_abort_status_last :
-  assert property (@(posedge clk) disable iff (!rst_n) (abort_open && status_sent) |-> !aw_take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abort_open && status_sent && !other_busy) |-> !aw_take);
 
 endmodule
 
 bind sn_top sn_cmd_abort_chk u_sn_cmd_abort_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .abort(ring.abort),
-    .busy(ring.busy),
-    .complete(ring.complete),
-    .ring_base(ring.base),
-    .ring_head(ring.head),
+    .abort(ring0.abort),
+    .busy(ring0.busy),
+    .other_busy(ring1.busy),
+    .complete(ring0.complete),
+    .ring_base(ring0.base),
+    .ring_head(ring0.head),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready)
+);
+
+bind sn_top sn_cmd_abort_chk u_sn_cmd_abort1_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .abort(ring1.abort),
+    .busy(ring1.busy),
+    .other_busy(ring0.busy),
+    .complete(ring1.complete),
+    .ring_base(ring1.base),
+    .ring_head(ring1.head),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rvalid(m_axi_rvalid),

@@ -1,10 +1,15 @@
-// First fault of a job, with the flush pulse that follows it.
-// Sources are taken only while the ring controller arms us, and the first
-// one to arrive wins. Bus errors stay armed a little longer, while the job's
-// last writes drain. Within one cycle bus errors rank above unit faults,
-// which rank above a bad token and then an abort. The flush waits while a
-// token write has its request accepted but not yet its data beat, so the bus
-// never holds half a write when it drains.
+// First fault of one session's job, with the flush that follows it.
+// Sources are taken only while the ring walker arms us, and the first one to
+// arrive wins. Bus errors stay armed a little longer, while the job's last
+// writes drain. Within one cycle a failed descriptor beat ranks above job bus
+// errors, which rank above unit faults, a bad token and then an abort. Job
+// bus errors, unit faults and bad tokens reach only the collector of the
+// session that holds the units, and only that session flushes: a fault taken
+// while the session does not own the units (and does not take them in the
+// same cycle) ends its job without a flush. The flush waits while a token
+// write has its request accepted but not yet its data beat, and while either
+// walker has a ring transfer outstanding, so the bus never holds half a write
+// and never drops ring traffic when it drains.
 module sn_cmd_fault
   import sn_pkg::*;
 #(
@@ -15,11 +20,14 @@ module sn_cmd_fault
     input logic arm,
     input logic arm_bus,
     input logic clear,
+    input logic owner,
 
     // Descriptor fetch
     input logic fetching,
     input logic [ADDR_W-1:0] slot_addr,
     input logic desc_err,
+    input logic ring_err,
+    input code_e ring_err_code,
 
     // Sources
     input logic [UNITS-1:0] unit_fault,
@@ -39,14 +47,14 @@ module sn_cmd_fault
     output logic [31:0] fault_detail,
     output logic fault_ring_err,
     output logic flush,
-    output logic flush_pending
+    output logic flush_pending,
+    output logic code_open
 );
 
   logic hit;
   code_e hit_code;
   logic [31:0] hit_detail;
   logic hit_ring_err;
-  logic code_open;
 
   // Pick this cycle's source
   always_comb begin
@@ -54,8 +62,8 @@ module sn_cmd_fault
     hit_code = CODE_ABORTED;
     hit_detail = '0;
     hit_ring_err = 1'b0;
-    if (fetching && (dma_err || desc_err)) begin
-      hit_code = dma_err ? dma_err_code : CODE_AXI_SLVERR;
+    if (fetching && desc_err) begin
+      hit_code = ring_err ? ring_err_code : CODE_AXI_SLVERR;
       hit_detail = slot_addr;
       hit_ring_err = 1'b1;
     end else if (dma_err) begin
@@ -94,14 +102,15 @@ module sn_cmd_fault
         fault_code <= hit_code;
         fault_detail <= hit_detail;
         fault_ring_err <= hit_ring_err;
-        flush_pending <= 1'b1;
-        code_open <= fetching && desc_err && !dma_err;
+        flush_pending <= owner;
+        code_open <= fetching && desc_err && !ring_err;
       end
 
-      // sn_dma reports the response code a few cycles after the errored
-      // beat reaches us, so a descriptor fault takes its code from that report.
-      if (fault && code_open && dma_err) begin
-        fault_code <= dma_err_code;
+      // sn_dma reports the response code of a ring burst a few cycles after
+      // the errored beat reaches us, so a descriptor fault takes its code from
+      // that report. Only one ring transfer is open at a time.
+      if (fault && code_open && ring_err) begin
+        fault_code <= ring_err_code;
         code_open  <= 1'b0;
       end
       if (flush_pending && !flush_hold) begin

@@ -8,6 +8,10 @@
 // each step reads its random word just before the prefill and holds it for the
 // head. GENERATED and SCORED follow the write responses that sn_dma reports,
 // so a fault cannot leave a token or row counted that is not in memory.
+// One instance serves each session. Before the next step of a generation job
+// and before the next window of a scoring job we ask the scheduler for the
+// turn (bnd_req). With go we continue in the same cycle as 1.0; otherwise we
+// park in J_PARK until the scheduler resumes us, with all of our state kept.
 module sn_cmd_job
   import sn_pkg::*;
 #(
@@ -20,6 +24,9 @@ module sn_cmd_job
 
     // Job
     input logic start,
+    output logic bnd_req,
+    input logic bnd_go,
+    input logic resume,
     input logic [SEQ_W-1:0] prompt,
     input logic [SEQ_W-1:0] count,
     input logic scoring_mode,
@@ -124,6 +131,7 @@ module sn_cmd_job
     J_APPEND,
     J_SCORE_NEXT,
     J_BAD_TOKEN,
+    J_PARK,
     J_DONE
   } state_e;
 
@@ -237,6 +245,9 @@ module sn_cmd_job
   assign run_head_first = head_first;
   assign done = (state == J_DONE);
 
+  // Step and window ends ask for the turn
+  assign bnd_req = (state == J_APPEND) || ((state == J_SCORE_NEXT) && (new_end != seq_last));
+
   // Window tokens, or the step's random word
   assign req_words = (fill_words >= COUNT_W'(BEAT_WORDS)) ? 3'(BEAT_WORDS) : 3'(fill_words);
   assign rand_read = (state == J_RAND_REQ);
@@ -305,9 +316,14 @@ module sn_cmd_job
         J_TOKEN_WAIT: if (dma_wr_idle) state <= J_TOKEN_DONE;
         J_TOKEN_DONE: if (!dma_err) state <= J_GEN_NEXT;
         J_GEN_NEXT: state <= (token == TOKEN_W'(EOS_TOKEN) || steps == count) ? J_DONE : J_APPEND;
-        J_APPEND: state <= run_entry;
+        J_APPEND: state <= bnd_go ? run_entry : J_PARK;
 
-        J_SCORE_NEXT: state <= (new_end == seq_last) ? J_DONE : J_SCORE_SPAN;
+        J_SCORE_NEXT:
+        if (new_end == seq_last) state <= J_DONE;
+        else state <= bnd_go ? J_SCORE_SPAN : J_PARK;
+
+        // Parked at a step or window end while the other session runs
+        J_PARK: if (resume) state <= scoring ? J_SCORE_SPAN : run_entry;
         J_BAD_TOKEN: state <= J_BAD_TOKEN;
         J_DONE: state <= J_IDLE;
         default: state <= J_IDLE;

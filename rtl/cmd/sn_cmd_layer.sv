@@ -6,10 +6,18 @@
 // prefetch panels, and consecutive embeds, attends and the K to V pair follow
 // each other directly. A cached decode runs only the last row, after a fill
 // of the layer's earlier positions from the cache.
+// For a job taken with LAYER_SWITCH set, the end of every layer's FFN phase is
+// a boundary: we wait until every operation has completed and every spill
+// write has its response, and ask the scheduler. On go we load the next
+// layer's norms (or the final norm) as without the boundary. On park we hand
+// our context to the scheduler and go idle, and a later resume with that
+// context continues at the same place. Without LAYER_SWITCH the layer loop
+// runs exactly as in 1.0.
 module sn_cmd_layer
   import sn_pkg::*;
 #(
-    parameter int FFN_ROWS = BLOCK_MAX
+    parameter  int FFN_ROWS = BLOCK_MAX,
+    localparam int CTX_W    = LAYER_W + 2 * COUNT_W + 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +35,17 @@ module sn_cmd_layer
     input logic [ADDR_W-1:0] logit_addr,
     input logic [31:0] rand_word,
     output logic run_done,
+
+    // Layer boundaries: the running job's LAYER_SWITCH, the request to the
+    // scheduler and its answer, the context we park with and the one we
+    // resume from: {final norm next, decode, spill, layer, head first row, rows}
+    input logic layer_switch,
+    output logic bnd_req,
+    input logic bnd_go,
+    input logic bnd_park,
+    output logic [CTX_W-1:0] park_ctx,
+    input logic resume_valid,
+    input logic [CTX_W-1:0] resume_ctx,
 
     // Window tokens
     output logic tok_rd,
@@ -98,7 +117,8 @@ module sn_cmd_layer
     S_HEAD_NORM,
     S_HEAD,
     S_HEAD_WAIT,
-    S_HEAD_NEXT
+    S_HEAD_NEXT,
+    S_BOUNDARY
   } state_e;
 
   typedef enum logic [1:0] {
@@ -125,6 +145,7 @@ module sn_cmd_layer
   logic tmx_taken;
   logic decode;
   logic spill_en;
+  logic final_next;
   logic [COUNT_W-1:0] phase_first;
   logic [COUNT_W-1:0] fill_row;
   logic [COUNT_W-1:0] fill_left;
@@ -351,6 +372,10 @@ module sn_cmd_layer
     end
   end
 
+  // Boundary: everything completed and every spill write answered
+  assign bnd_req = (state == S_BOUNDARY) && all_idle && spill_idle && spill_written;
+  assign park_ctx = {final_next, decode, spill_en, layer, head_first, rows};
+
   // Fills go in blocks of at most BLOCK_MAX positions
   assign fill_rows = (fill_left > COUNT_W'(BLOCK_MAX)) ? BCOUNT_W'(BLOCK_MAX) : BCOUNT_W'(fill_left);
   assign phase_first = decode ? last_row : '0;
@@ -383,6 +408,21 @@ module sn_cmd_layer
           decode <= run_prefill && run_decode;
           spill_en <= run_prefill && run_spill;
           state <= run_prefill ? S_EMBED_READ : S_TABLES;
+        end else if (resume_valid) begin
+          final_next <= resume_ctx[CTX_W-1];
+          decode <= resume_ctx[CTX_W-2];
+          spill_en <= resume_ctx[CTX_W-3];
+          layer <= resume_ctx[2*COUNT_W+:LAYER_W];
+          phase <= PHASE_KV;
+          state <= resume_ctx[CTX_W-1] ? S_FINAL_NORM : S_NORMS_ATT;
+        end
+
+        // Layer boundary of a job with LAYER_SWITCH set
+        S_BOUNDARY:
+        if (bnd_req && bnd_go) begin
+          state <= final_next ? S_FINAL_NORM : S_NORMS_ATT;
+        end else if (bnd_req && bnd_park) begin
+          state <= S_IDLE;
         end
         S_TABLES: if (wld_take) state <= S_TABLES_WAIT;
         S_TABLES_WAIT:
@@ -499,7 +539,9 @@ module sn_cmd_layer
               default: begin
                 phase <= PHASE_KV;
                 layer <= layer + 1'b1;
-                state <= last_layer ? S_FINAL_NORM : S_NORMS_ATT;
+                final_next <= last_layer;
+                if (layer_switch) state <= S_BOUNDARY;
+                else state <= last_layer ? S_FINAL_NORM : S_NORMS_ATT;
               end
             endcase
           end
@@ -533,12 +575,16 @@ module sn_cmd_layer
     end
   end
 
-  // Run shape
+  // Run shape, from the run request or from a parked context
   always_ff @(posedge clk) begin
     if (state == S_IDLE && run_valid) begin
       rows <= run_rows;
       last_row <= run_rows - 1'b1;
       head_first <= run_last_only ? run_rows - 1'b1 : run_head_first;
+    end else if (state == S_IDLE && resume_valid) begin
+      rows <= resume_ctx[COUNT_W-1:0];
+      last_row <= resume_ctx[COUNT_W-1:0] - 1'b1;
+      head_first <= resume_ctx[COUNT_W+:COUNT_W];
     end
   end
 

@@ -1,9 +1,14 @@
-// Ring walk: descriptor fetch and checks, then the status block and the
-// completion that advances the head.
-// A slot is taken when the ring is enabled and head differs from tail. The
-// status block goes out only once both bus directions are idle, so it lands
-// behind every data write of the job, and the completion waits for its own
-// write response. A fault during the fetch ends it at once and goes to the drain.
+// Ring walk of one session: descriptor fetch and checks, then the status
+// block and the completion that advances the head.
+// A slot is taken when the ring is enabled and head differs from tail. A
+// checked descriptor waits for the scheduler's start grant. The job of the
+// session that holds the units drains as in 1.0: its status block goes out
+// only once both bus directions are idle, so it lands behind every data write
+// of the job. A job that ends without the units (a fault in the fetch, a bad
+// descriptor, an abort of a parked or waiting job) has no traffic of its own
+// outstanding and goes to its status write without a flush. The ring bus
+// clients are shared with the other walker, one transfer at a time, and the
+// completion waits for the status write's own response.
 module sn_cmd_ring
   import sn_pkg::*;
 #(
@@ -17,6 +22,7 @@ module sn_cmd_ring
 
     // Ring registers and completion
     input logic ring_enable,
+    input logic ring_layer_switch,
     input logic [ADDR_W-1:6] ring_base,
     input logic [15:0] ring_head,
     input logic [15:0] ring_tail,
@@ -26,6 +32,13 @@ module sn_cmd_ring
     output logic [31:0] complete_detail,
     output logic complete_ring_err,
 
+    // Ring bus clients, granted by the ring arbiter. bus_block holds back new
+    // requests while a flush is pending or raised.
+    output logic bus_want,
+    input  logic bus_gnt,
+    input  logic bus_block,
+    output logic bus_open,
+
     // Descriptor read
     output logic rd_req_valid,
     input logic rd_req_ready,
@@ -34,6 +47,7 @@ module sn_cmd_ring
     input logic rd_data_valid,
     input logic [BEAT_W-1:0] rd_data,
     input logic rd_data_last,
+    input logic rd_data_err,
 
     // Status write
     output logic wr_req_valid,
@@ -45,11 +59,12 @@ module sn_cmd_ring
     output logic [BEAT_W-1:0] wr_data,
     output logic [BEAT_BYTES-1:0] wr_strb,
     output logic wr_data_last,
+    input logic wr_resp,
+    input logic wr_resp_ok,
 
     // Bus state
     input logic dma_rd_idle,
     input logic dma_wr_idle,
-    input logic dma_err,
 
     // Fault collector
     output logic arm,
@@ -59,6 +74,7 @@ module sn_cmd_ring
     output logic [ADDR_W-1:0] slot_addr,
     input logic fault,
     input logic flush_pending,
+    input logic code_open,
     input code_e fault_code,
     input logic [31:0] fault_detail,
     input logic fault_ring_err,
@@ -79,6 +95,15 @@ module sn_cmd_ring
     output logic [ADDR_W-1:0] logits,
     output logic [ADDR_W-1:0] kv,
     output logic [ADDR_W-1:0] random,
+    output logic layer_switch,
+    output logic [ADDR_W-1:0] save_addr,
+
+    // Scheduler: start request and grant, ownership of the units, and the
+    // end of the owner's drain that frees them
+    output logic start_req,
+    input  logic start_gnt,
+    input  logic own,
+    output logic release_units,
 
     // Job
     output logic job_start,
@@ -92,7 +117,7 @@ module sn_cmd_ring
   localparam int SETTLE = 4;
   localparam int STATUS_OFFSET = 48;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     R_IDLE,
     R_ADDR,
     R_FETCH_REQ,
@@ -100,12 +125,15 @@ module sn_cmd_ring
     R_FETCH_END,
     R_CHECK,
     R_DECIDE,
+    R_WAIT,
     R_RUN,
     R_DRAIN,
     R_STATUS_REQ,
     R_STATUS_DATA,
     R_STATUS_GAP,
     R_STATUS_WAIT,
+    R_STATUS_ERR,
+    R_STATUS_ERR2,
     R_COMPLETE,
     R_GAP
   } state_e;
@@ -123,8 +151,10 @@ module sn_cmd_ring
   logic [SEQ_W:0] total;
   logic [2:0] settle;
   code_e code;
-  logic status_err;
   logic fetch_stopped;
+  logic drain_owner;
+  logic drain_ready;
+  logic status_resp;
 
   // Checks
   logic ok_mode;
@@ -154,6 +184,22 @@ module sn_cmd_ring
   assign logits = desc[1][127:96];
   assign kv = desc[2][31:0];
   assign random = desc[2][63:32];
+
+  // LAYER_SWITCH as it stands in the cycle the slot is taken, and SAVE kept
+  // only for a job taken with it set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      layer_switch <= 1'b0;
+    end else if (clear) begin
+      layer_switch <= ring_layer_switch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == R_FETCH_DATA && rd_data_valid && beat == 2'd2 && layer_switch) begin
+      save_addr <= {rd_data[95:68], 4'b0};
+    end
+  end
 
   assign mode = mode_e'(mode_raw[1:0]);
   assign layers = (LAYER_W + 1)'(layers_raw);
@@ -192,13 +238,20 @@ module sn_cmd_ring
     end
   end
 
-  // Bus requests
+  // Bus requests. The ring arbiter grants at once when the other walker
+  // holds no transfer, so the 1.0 timing of the fetch and status write holds
+  // while the other ring is idle.
   assign fetching = (state == R_FETCH_REQ) || (state == R_FETCH_DATA);
-  assign rd_req_valid = (state == R_FETCH_REQ) && !fault;
+  assign bus_want = ((state == R_FETCH_REQ) && !fault) || (state == R_FETCH_DATA) ||
+      (state == R_STATUS_REQ) || (state == R_STATUS_DATA) || (state == R_STATUS_GAP) ||
+      (state == R_STATUS_WAIT);
+  assign bus_open = (state == R_FETCH_DATA) || (state == R_STATUS_DATA) ||
+      (state == R_STATUS_GAP) || (state == R_STATUS_WAIT);
+  assign rd_req_valid = (state == R_FETCH_REQ) && !fault && bus_gnt && !bus_block;
   assign rd_req_addr = slot_addr;
   assign rd_req_words = DMA_WORDS_W'(DESC_WORDS);
 
-  assign wr_req_valid = (state == R_STATUS_REQ);
+  assign wr_req_valid = (state == R_STATUS_REQ) && bus_gnt && !bus_block;
   assign wr_req_addr = {slot_addr[ADDR_W-1:6], 6'(STATUS_OFFSET)};
   assign wr_req_beats = DMA_BEATS_W'(1);
   assign wr_data_valid = (state == R_STATUS_DATA);
@@ -210,82 +263,96 @@ module sn_cmd_ring
   assign busy = (state != R_IDLE) && (state != R_GAP);
   assign clear = (state == R_IDLE) && ring_enable && (ring_head != ring_tail);
   assign arm = ((state == R_ADDR) || fetching || (state == R_FETCH_END) || (state == R_CHECK) ||
-      ((state == R_DECIDE) && desc_ok) || ((state == R_RUN) && !job_done));
+      ((state == R_DECIDE) && desc_ok) || (state == R_WAIT) || ((state == R_RUN) && !job_done));
   assign arm_bus = arm || (state == R_DRAIN);
-  assign job_start = (state == R_DECIDE) && desc_ok && !fault;
+  assign start_req = (((state == R_DECIDE) && desc_ok) || (state == R_WAIT)) && !fault;
+  assign job_start = start_req && start_gnt;
   assign complete = (state == R_COMPLETE);
+  assign status_resp = ((state == R_STATUS_GAP) || (state == R_STATUS_WAIT)) && wr_resp;
+
+  // The owner drains as in 1.0. A walker without the units has no job
+  // traffic of its own to wait for, only the bus code of a failed fetch.
+  assign drain_ready = drain_owner ?
+      ((settle == '0) && dma_rd_idle && dma_wr_idle) :
+      ((settle == '0 || fetch_stopped) && !code_open);
+  assign release_units = (state == R_DRAIN) && drain_owner && drain_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= R_IDLE;
       code <= CODE_NONE;
-      status_err <= 1'b0;
       fetch_stopped <= 1'b0;
+      drain_owner <= 1'b0;
       complete_ring_err <= 1'b0;
     end else begin
       case (state)
         R_IDLE:
         if (clear) begin
-          status_err <= 1'b0;
           fetch_stopped <= 1'b0;
+          drain_owner <= 1'b0;
           state <= R_ADDR;
         end
         R_ADDR: state <= R_FETCH_REQ;
 
-        // A fault ends the fetch at once. The flush that follows drops what
-        // is left of the read, and R_DRAIN waits for sn_dma to go idle.
+        // A fault before the request withdraws it. Once the read is taken we
+        // let it end, because a flush would drop the other ring's traffic.
         R_FETCH_REQ: begin
           if (fault) begin
             fetch_stopped <= 1'b1;
             state <= R_DRAIN;
-          end else if (rd_req_ready) begin
+          end else if (rd_req_valid && rd_req_ready) begin
             state <= R_FETCH_DATA;
           end
         end
-        R_FETCH_DATA: begin
-          if (fault) begin
-            fetch_stopped <= 1'b1;
-            state <= R_DRAIN;
-          end else if (rd_data_valid && rd_data_last) begin
-            state <= R_FETCH_END;
-          end
+        R_FETCH_DATA:
+        if (rd_data_valid && rd_data_last) begin
+          fetch_stopped <= fault || rd_data_err;
+          state <= (fault || rd_data_err) ? R_DRAIN : R_FETCH_END;
         end
         R_FETCH_END: state <= fault ? R_DRAIN : R_CHECK;
         R_CHECK: state <= R_DECIDE;
         R_DECIDE: begin
-          code  <= CODE_BAD_DESCRIPTOR;
-          state <= (desc_ok && !fault) ? R_RUN : R_DRAIN;
+          code <= CODE_BAD_DESCRIPTOR;
+          if (job_start) state <= R_RUN;
+          else if (start_req) state <= R_WAIT;
+          else state <= R_DRAIN;
+        end
+        R_WAIT: begin
+          if (job_start) state <= R_RUN;
+          else if (fault) state <= R_DRAIN;
         end
         R_RUN: begin
           code <= CODE_OK;
-          if (job_done || fault) state <= R_DRAIN;
+          if (job_done || fault) begin
+            drain_owner <= own;
+            state <= R_DRAIN;
+          end
         end
 
-        // No job traffic can follow a fault in the fetch, so we skip the
-        // settle time there and wait only for the flush and an idle sn_dma.
-        R_DRAIN:
-        if ((settle == '0 || fetch_stopped && !flush_pending) && dma_rd_idle && dma_wr_idle) begin
-          state <= R_STATUS_REQ;
-        end
-        R_STATUS_REQ: if (wr_req_ready) state <= R_STATUS_DATA;
+        R_DRAIN: if (drain_ready) state <= R_STATUS_REQ;
+        R_STATUS_REQ: if (wr_req_valid && wr_req_ready) state <= R_STATUS_DATA;
         R_STATUS_DATA: if (wr_data_ready) state <= R_STATUS_GAP;
-        R_STATUS_GAP: state <= R_STATUS_WAIT;
-        R_STATUS_WAIT: if (dma_wr_idle) state <= R_COMPLETE;
+        R_STATUS_GAP: begin
+          state <= R_STATUS_WAIT;
+          if (status_resp) state <= wr_resp_ok ? R_COMPLETE : R_STATUS_ERR;
+        end
+        R_STATUS_WAIT: if (status_resp) state <= wr_resp_ok ? R_COMPLETE : R_STATUS_ERR;
+
+        // A failed status write completes two cycles later, as in 1.0, where
+        // the error report held the write path busy
+        R_STATUS_ERR: state <= R_STATUS_ERR2;
+        R_STATUS_ERR2: state <= R_COMPLETE;
         R_COMPLETE: state <= R_GAP;
         default: state <= R_IDLE;
       endcase
 
-      if (state == R_STATUS_REQ || state == R_STATUS_DATA || state == R_STATUS_GAP ||
-          state == R_STATUS_WAIT) begin
-        status_err <= status_err || dma_err;
-      end
-      if (state == R_STATUS_WAIT) complete_ring_err <= fault_ring_err || status_err || dma_err;
+      if (status_resp) complete_ring_err <= fault_ring_err || !wr_resp_ok;
     end
   end
 
   // Drain settle time after a flush
   always_ff @(posedge clk) begin
-    if (state != R_DRAIN || flush_pending) begin
+    if (state != R_DRAIN || (drain_owner && flush_pending)) begin
       settle <= 3'(SETTLE - 1);
     end else if (settle != '0) begin
       settle <= settle - 1'b1;
