@@ -73,19 +73,25 @@ module tb_stub_engine #(
     FINISH
   } state_t;
 
+  localparam int RINGS = 2;
+
   state_t state;
   state_t after_b;
   logic ready_q;
   logic rready_q;
   logic bready_q;
   logic [47:0] cycles;
-  logic enable;
-  logic [31:0] ring_base;
-  logic [15:0] ring_size;
-  logic [15:0] ring_tail;
-  logic [15:0] ring_head;
-  logic [1:0] irq_status;
-  logic [1:0] irq_enable;
+  logic [RINGS-1:0] enable;
+  logic [RINGS-1:0] layer_switch;
+  logic [31:0] ring_base[RINGS];
+  logic [15:0] ring_size[RINGS];
+  logic [15:0] ring_tail[RINGS];
+  logic [15:0] ring_head[RINGS];
+  logic [RINGS-1:0] ready;
+  logic next_ring;
+  logic ring;
+  logic [3:0] irq_status;
+  logic [3:0] irq_enable;
   logic [31:0] image;
   logic [31:0] tokens;
   logic [31:0] logits;
@@ -97,8 +103,12 @@ module tb_stub_engine #(
 
   logic access;
   logic mapped;
+  logic ring_page;
 
   assign access = psel && penable && pready;
+
+  // ring 1 repeats CTRL to RING_HEAD 0x80 higher
+  assign ring_page = paddr[7];
 
   // the readies are gated by rst_n, as in the engine
   assign pready = ready_q && rst_n;
@@ -109,15 +119,18 @@ module tb_stub_engine #(
     mapped = 1'b1;
     case (paddr[11:2])
       10'h000: prdata = 32'h534E5055;
-      10'h001: prdata = 32'h00010000;
-      10'h002: prdata = {31'h0, enable};
-      10'h003: prdata = {30'h0, ring_head != ring_tail, state != IDLE};
-      10'h004: prdata = ring_base;
-      10'h005: prdata = {16'h0, ring_size};
-      10'h006: prdata = {16'h0, ring_tail};
-      10'h007: prdata = {16'h0, ring_head};
-      10'h008: prdata = {30'h0, irq_status};
-      10'h009: prdata = {30'h0, irq_enable};
+      10'h001: prdata = 32'h00010001;
+      10'h002, 10'h022: prdata = {28'h0, layer_switch[ring_page], 2'b00, enable[ring_page]};
+      10'h003, 10'h023:
+      prdata = {
+        30'h0, ring_head[ring_page] != ring_tail[ring_page], state != IDLE && ring == ring_page
+      };
+      10'h004, 10'h024: prdata = ring_base[ring_page];
+      10'h005, 10'h025: prdata = {16'h0, ring_size[ring_page]};
+      10'h006, 10'h026: prdata = {16'h0, ring_tail[ring_page]};
+      10'h007, 10'h027: prdata = {16'h0, ring_head[ring_page]};
+      10'h008: prdata = {28'h0, irq_status};
+      10'h009: prdata = {28'h0, irq_enable};
       10'h010: prdata = cycles[31:0];
       10'h011: prdata = {16'h0, cycles[47:32]};
       default: begin
@@ -130,8 +143,15 @@ module tb_stub_engine #(
 
   assign irq = |(irq_status & irq_enable);
 
+  for (genvar r = 0; r < RINGS; r++) begin : g_ready
+    assign ready[r] = enable[r] && ring_head[r] != ring_tail[r];
+  end
+  assign next_ring = ready[1] && (!ready[0] || !ring);
+
   // Per slot we read the descriptor, copy 256 bytes from IMAGE to LOGITS,
   // write token 1 as BEEF with partial strobes and post an OK status block.
+  // Slots run one at a time, and when both rings are ready the ring that ran
+  // last waits.
 
   assign m_axi_arid = 4'd0;
   assign m_axi_arsize = 3'd4;
@@ -149,11 +169,13 @@ module tb_stub_engine #(
       ready_q <= 1'b0;
       state <= IDLE;
       after_b <= IDLE;
-      enable <= 1'b0;
-      ring_base <= '0;
-      ring_size <= '0;
-      ring_tail <= '0;
-      ring_head <= '0;
+      enable <= '0;
+      layer_switch <= '0;
+      ring_base <= '{default: '0};
+      ring_size <= '{default: '0};
+      ring_tail <= '{default: '0};
+      ring_head <= '{default: '0};
+      ring <= 1'b0;
       irq_status <= '0;
       irq_enable <= '0;
       cycles <= '0;
@@ -170,23 +192,25 @@ module tb_stub_engine #(
 
       if (access && pwrite && !pslverr) begin
         case (paddr[11:2])
-          10'h002: begin
-            enable <= pwdata[0];
-            if (pwdata[2]) cycles <= '0;
+          10'h002, 10'h022: begin
+            enable[ring_page] <= pwdata[0] && !pwdata[1];
+            layer_switch[ring_page] <= pwdata[3];
+            if (pwdata[2] && !ring_page) cycles <= '0;
           end
-          10'h004: if (!enable) ring_base <= {pwdata[31:6], 6'h0};
-          10'h005: if (!enable) ring_size <= pwdata[15:0];
-          10'h006: ring_tail <= pwdata[15:0];
-          10'h008: irq_status <= irq_status & ~pwdata[1:0];
-          10'h009: irq_enable <= pwdata[1:0];
+          10'h004, 10'h024: if (!enable[ring_page]) ring_base[ring_page] <= {pwdata[31:6], 6'h0};
+          10'h005, 10'h025: if (!enable[ring_page]) ring_size[ring_page] <= pwdata[15:0];
+          10'h006, 10'h026: ring_tail[ring_page] <= pwdata[15:0];
+          10'h008: irq_status <= irq_status & ~pwdata[3:0];
+          10'h009: irq_enable <= pwdata[3:0];
           default: ;
         endcase
       end
 
       case (state)
         IDLE:
-        if (enable && ring_head != ring_tail) begin
-          m_axi_araddr <= ring_base + 32'(ring_head) * 64;
+        if (ready != '0) begin
+          ring <= next_ring;
+          m_axi_araddr <= ring_base[next_ring] + 32'(ring_head[next_ring]) * 64;
           m_axi_arlen <= 8'd3;
           m_axi_arvalid <= 1'b1;
           code_error <= '0;
@@ -283,7 +307,7 @@ module tb_stub_engine #(
         end
         STATUS_AW:
         if (!m_axi_awvalid) begin
-          m_axi_awaddr  <= ring_base + 32'(ring_head) * 64 + 48;
+          m_axi_awaddr  <= ring_base[ring] + 32'(ring_head[ring]) * 64 + 48;
           m_axi_awlen   <= 8'd0;
           m_axi_awvalid <= 1'b1;
         end else if (m_axi_awready) begin
@@ -307,8 +331,8 @@ module tb_stub_engine #(
           state <= after_b;
         end
         FINISH: begin
-          ring_head <= ring_head + 1 == ring_size ? 16'h0 : ring_head + 1;
-          irq_status <= irq_status | (code_error == 2'b00 ? 2'b01 : 2'b10);
+          ring_head[ring] <= ring_head[ring] + 1 == ring_size[ring] ? 16'h0 : ring_head[ring] + 1;
+          irq_status[2*ring+:2] <= irq_status[2*ring+:2] | (code_error == 2'b00 ? 2'b01 : 2'b10);
           state <= IDLE;
         end
         default: state <= IDLE;

@@ -16,6 +16,9 @@ MAX_V = 8192
 # take two to four times the sum below, so it is scaled by 3.
 BUDGET = 5_000_000
 
+# share of tests that put jobs on both rings
+RINGS_SHARE = 0.25
+
 
 def window_steps(mode, P, N, C, kv):
     """(rows run, window length, logit rows) of every invocation."""
@@ -223,6 +226,129 @@ def draw_test(rng, name):
     return f"{name} | {config} | {' '.join(case)} | {' '.join(plusargs)} | pass"
 
 
+def switch_cycles(shape, mode, P, N, C, kv, layer_switch, tables):
+    """Rough cycles of the turns of one job, each taken as a switch of its own."""
+    H, L = shape["H"], shape["L"]
+    total = 0
+    for rows, _, _ in window_steps(mode, P, N, C, kv):
+        turns = L + 1 if layer_switch else 1
+        saved = rows if layer_switch else 0
+        total += turns * (2 * 5 * H * saved + tables + 600)
+    return 3 * total
+
+
+def table_beats(shape):
+    return (28 * shape["L"] + 128 * shape["P_ROPE"] + 8200) // 16
+
+
+def draw_ring_jobs(rng, shape):
+    """Modes, prompt length, N and KV_EN of the jobs of one ring."""
+    jobs = 2 if rng.random() < 0.25 else 1
+    modes = [rng.choice(("greedy", "greedy", "sampled", "score", "score")) for _ in range(jobs)]
+    P, N = draw_prompt(rng, modes[0], shape["C"])
+    if "score" in modes and P < 2:
+        P = 2
+    if N == 0:
+        N = rng.randint(1, 6)
+    kv = any(mode != "score" for mode in modes) and rng.random() < 0.4
+    return modes, P, N, kv
+
+
+def ring1_doorbell(rng, modes0, cycles0):
+    """When ring 1's doorbell is written, against ring 0's first job."""
+    pick = rng.random()
+    if pick < 0.25:
+        return "--ring1-doorbell 0"
+    if pick < 0.4:
+        return f"--ring1-doorbell {-rng.randint(1, 2000)}"
+    if pick < 0.7:
+        return f"--ring1-doorbell {rng.randint(1, max(2, cycles0 // 3))}"
+    events = ["tables", "tokens", "logits",
+              f"weight:{rng.randint(1, 4)}:{rng.randint(0, 200)}"]
+    if modes0[0] != "score":
+        events.append("token-write")
+    return f"--ring1-doorbell-on {rng.choice(events)}"
+
+
+def draw_two_rings(rng, name):
+    """Jobs on both rings, each ring with its own modes, prompt and LAYER_SWITCH."""
+    cut = rng.random() < 0.2
+    caps = CUT if cut else FULL
+    for _ in range(1000):
+        shape0 = draw_shape(rng, caps)
+        own = rng.random() < 0.4
+        shape1 = draw_shape(rng, caps) if own else shape0
+        switch = [rng.randint(0, 1), rng.randint(0, 1)]
+        rings = [draw_ring_jobs(rng, shape0), draw_ring_jobs(rng, shape1)]
+        tables = table_beats(shape1) + table_beats(shape0) if own else 0
+        cycles = [0, 0]
+        for ring, (shape, (modes, P, N, kv)) in enumerate(zip((shape0, shape1), rings)):
+            for mode in modes:
+                count = 0 if mode == "score" else N
+                cycles[ring] += job_cycles(shape, mode, P, count, shape["C"], kv)
+                cycles[ring] += switch_cycles(shape, mode, P, count, shape["C"], kv,
+                                              switch[ring], tables)
+        if sum(cycles) <= BUDGET:
+            break
+    else:
+        sys.exit("no two-ring draw fits the cycle budget")
+
+    for shape, (modes, P, N, _) in zip((shape0, shape1), rings):
+        if not descriptor_ok(shape, caps, modes, P, N, [shape["C"]]):
+            sys.exit(f"{name}: the draw breaks a descriptor check")
+
+    (modes0, P0, N0, kv0), (modes1, P1, N1, kv1) = rings
+    fields = ",".join(str(shape0[key]) for key in ("L", "H", "F", "V", "C", "P_ROPE"))
+    case = [f"--shape {fields}", f"--seed {rng.randint(1, 999999)}",
+            f"--mode {','.join(modes0)}", f"--prompt-length {P0}"]
+    if modes0 != ["score"] * len(modes0):
+        case.append(f"--gen {N0}")
+    if len(modes0) > 1:
+        case.append(f"--jobs {len(modes0)}")
+    if kv0:
+        case.append("--kv")
+    case += [f"--ring1-jobs {len(modes1)}", f"--ring1-mode {','.join(modes1)}",
+             f"--ring1-prompt-length {P1}", f"--ring1-seed {rng.randint(1, 999999)}"]
+    if modes1 != ["score"] * len(modes1):
+        case.append(f"--ring1-gen {N1}")
+    if kv1:
+        case.append("--ring1-kv")
+    if own:
+        fields = ",".join(str(shape1[key]) for key in ("L", "H", "F", "V", "C", "P_ROPE"))
+        case.append(f"--ring1-shape {fields}")
+    if cut:
+        case.append("--build cut")
+    case.append(f"--layer-switch {switch[0]},{switch[1]}")
+    case.append(ring1_doorbell(rng, modes0, cycles[0]))
+    if not switch[0] and rng.random() < 0.3:
+        case.append(f"--reserved0 {rng.choice(('junk', 'unmapped'))}")
+    sources = ("xorshift", "xorshift", "zero", "ones", "boundary")
+    for option, modes in (("--words", modes0), ("--ring1-words", modes1)):
+        if "sampled" in modes:
+            case += [f"{option} {rng.choice(sources)}" for _ in modes]
+    if len(modes1) > 1 and rng.random() < 0.3:
+        case.append(f"--ring1-size {len(modes1) + rng.randint(1, 5)}")
+    if rng.random() < 0.15:
+        case.append("--profile stress")
+    if rng.random() < 0.15:
+        case.append("--container-junk")
+    if rng.random() < 0.15:
+        case.append(f"--unused-bits {rng.getrandbits(32):#010x}")
+    if rng.random() < 0.3:
+        case.append(f"--skew {16 * rng.randint(0, 255):#x}")
+    if rng.random() < 0.15:
+        case.append(f"--data-base {rng.choice((0x100000, 0x40000000, 0x80000000, 0xC0000000)):#x}")
+
+    # The cycle model of +counter_check follows ring 0 alone, so these draws
+    # check CNT_BUSY and CNT_BITLINEAR with +busy_check.
+    plusargs = draw_bus(rng)
+    if rng.random() < 0.08:
+        plusargs.append(f"+reset_at={rng.randint(300, 4000)}")
+    plusargs.append("+busy_check")
+    config = "cut" if cut else "full"
+    return f"{name} | {config} | {' '.join(case)} | {' '.join(plusargs)} | pass"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -230,9 +356,17 @@ def main():
     parser.add_argument("--out", help="test list to write, standard output by default")
     args = parser.parse_args()
 
+    # The two-ring draws come from a generator of their own, so that every
+    # single-ring test keeps the arguments it had under the same seed before.
     rng = random.Random(args.seed)
+    rings_rng = random.Random(f"two rings {args.seed}")
     lines = [f"# make soak, seed {args.seed}, {args.count} tests"]
-    lines += [draw_test(rng, f"soak_s{args.seed}_{index:03d}") for index in range(args.count)]
+    for index in range(args.count):
+        name = f"soak_s{args.seed}_{index:03d}"
+        line = draw_test(rng, name)
+        if rings_rng.random() < RINGS_SHARE:
+            line = draw_two_rings(rings_rng, name)
+        lines.append(line)
     text = "\n".join(lines) + "\n"
     if args.out:
         with open(args.out, "w") as handle:
