@@ -25,8 +25,10 @@ rtl/rope/sn_rope_chk.sv
 rtl/spm/sn_spm_bank_chk.sv
 rtl/spm/sn_spm_chk.sv
 rtl/spm/sn_spm_spill_chk.sv
+rtl/spm/sn_spm_save_chk.sv
 rtl/tmx/sn_tmx_acc_chk.sv
 rtl/tmx/sn_tmx_chk.sv
+rtl/wld/sn_wld_chk.sv
 rtl/wld/sn_wld_fetch_chk.sv
 rtl/wld/sn_wld_stream_chk.sv
 rtl/wld/sn_wld_tbl_chk.sv

@@ -72,5 +72,6 @@ rtl/spm/sn_spm_bank.sv
 rtl/spm/sn_spm_code.sv
 rtl/spm/sn_spm_kv.sv
 rtl/spm/sn_spm_spill.sv
+rtl/spm/sn_spm_save.sv
 rtl/spm/sn_spm_vec.sv
 rtl/top/sn_top.sv

@@ -100,7 +100,7 @@ module abort_quiet_formal
   ) u_wld (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job_bus.unit),
+      .job(job_bus.wld),
       .op(op_wld.unit),
       .dma_rd(rd_wld.client),
       .tile(tile.loader),

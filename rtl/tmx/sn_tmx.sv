@@ -11,7 +11,7 @@ module sn_tmx #(
 ) (
     input logic clk,
     input logic rst_n,
-    sn_job_if.unit job,
+    sn_job_if.tmx job,
     sn_op_if.unit op,
     sn_tile_if.array tile,
     sn_code_rd_if.client code_rd,
@@ -42,6 +42,7 @@ module sn_tmx #(
   logic [1:0] mask_low;
   logic [1:0] mask_high;
   logic [1:0] loaded;
+  logic loading;
   logic [1:0] issued;
   logic load_sel;
   logic free_valid;
@@ -86,7 +87,11 @@ module sn_tmx #(
     if (!rst_n || flush) begin
       loaded   <= '0;
       load_sel <= 1'b0;
+      loading  <= 1'b0;
     end else begin
+      if (tile.valid && tile.ready) begin
+        loading <= !load_end;
+      end
       if (load_end) begin
         load_sel <= !load_sel;
       end
@@ -328,5 +333,21 @@ module sn_tmx #(
       .epi_ready(epi.ready),
       .epi_beat(epi.beat)
   );
+
+  // Empty flag for a session switch
+  // The flag is a flop, so an operation or a tile beat offered in the cycle
+  // before holds it low, because either could be taken at that edge.
+  logic empty_now;
+
+  assign empty_now = (ops == 2'd0) && !op_open && (loaded == 2'b00) && !loading &&
+      (tag_count == '0) && !dot_busy && !s2_valid && !s3_valid && (acc_free == 2'b11) && !epi.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job.tile_empty <= 1'b0;
+    end else begin
+      job.tile_empty <= empty_now && !op.valid && !tile.valid;
+    end
+  end
 
 endmodule

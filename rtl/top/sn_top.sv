@@ -69,8 +69,9 @@ module sn_top #(
     output logic irq
 );
 
-  // Control
-  sn_ring_if ring ();
+  // Control, one ring interface per ring
+  sn_ring_if ring0 ();
+  sn_ring_if ring1 ();
   sn_perf_if perf ();
   sn_job_if job_bus ();
   sn_dma_ctl_if dma_ctl ();
@@ -90,9 +91,11 @@ module sn_top #(
   sn_dma_rd_if rd_wld ();
   sn_dma_rd_if rd_head ();
   sn_dma_rd_if rd_spm ();
+  sn_dma_rd_if rd_ring ();
   sn_dma_wr_if wr_cmd ();
   sn_dma_wr_if wr_head ();
   sn_dma_wr_if wr_spm ();
+  sn_dma_wr_if wr_ring ();
 
   // Matmul path
   sn_tbl_if tbl ();
@@ -132,7 +135,8 @@ module sn_top #(
       .pready(pready),
       .pslverr(pslverr),
       .irq(irq),
-      .ring(ring.csr),
+      .ring0(ring0.csr),
+      .ring1(ring1.csr),
       .perf(perf.csr)
   );
 
@@ -144,12 +148,15 @@ module sn_top #(
   ) u_cmd (
       .clk(clk),
       .rst_n(rst_n),
-      .ring(ring.cmd),
+      .ring0(ring0.cmd),
+      .ring1(ring1.cmd),
       .perf(perf.cmd),
       .job(job_bus.cmd),
       .dma_ctl(dma_ctl.cmd),
       .dma_rd(rd_cmd.client),
       .dma_wr(wr_cmd.client),
+      .dma_rd_ring(rd_ring.client),
+      .dma_wr_ring(wr_ring.client),
       .op_wld(op_wld.cmd),
       .op_tmx(op_tmx.cmd),
       .op_nrm(op_nrm.cmd),
@@ -202,9 +209,11 @@ module sn_top #(
       .rd_wld(rd_wld.dma),
       .rd_head(rd_head.dma),
       .rd_spm(rd_spm.dma),
+      .rd_ring(rd_ring.dma),
       .wr_cmd(wr_cmd.dma),
       .wr_head(wr_head.dma),
-      .wr_spm(wr_spm.dma)
+      .wr_spm(wr_spm.dma),
+      .wr_ring(wr_ring.dma)
   );
 
   sn_wld #(
@@ -212,7 +221,7 @@ module sn_top #(
   ) u_wld (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job_bus.unit),
+      .job(job_bus.wld),
       .op(op_wld.unit),
       .dma_rd(rd_wld.client),
       .tile(tile.loader),
@@ -222,7 +231,7 @@ module sn_top #(
   sn_tmx u_tmx (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job_bus.unit),
+      .job(job_bus.tmx),
       .op(op_tmx.unit),
       .tile(tile.array),
       .code_rd(code_rd_tmx.client),

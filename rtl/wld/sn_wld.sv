@@ -14,7 +14,7 @@ module sn_wld #(
 ) (
     input logic clk,
     input logic rst_n,
-    sn_job_if.unit job,
+    sn_job_if.wld job,
     sn_op_if.unit op,
     sn_dma_rd_if.client dma_rd,
     sn_tile_if.loader tile,
@@ -318,5 +318,22 @@ module sn_wld #(
       .tile_out_rows(tile.out_rows),
       .done(mm_done)
   );
+
+  // Empty flag for a session switch
+  // The flag is a flop, so it trails the state by a cycle. An operation on
+  // the bus in that cycle could start a fetch or a load, so it holds the
+  // flag low as well, and the flag never shows empty for a state that is not.
+  logic empty_now;
+
+  assign empty_now = fetch_idle && !seg_valid && stream_idle && !tbl_busy && (mm_open == 2'd0) &&
+      !offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job.panels_empty <= 1'b0;
+    end else begin
+      job.panels_empty <= empty_now && !op.valid;
+    end
+  end
 
 endmodule

@@ -36,6 +36,9 @@ rtl/cmd/sn_cmd_job.sv
 rtl/cmd/sn_cmd_job_chk.sv
 rtl/cmd/sn_cmd_ring.sv
 rtl/cmd/sn_cmd_ring_chk.sv
+rtl/cmd/sn_cmd_ring_arb.sv
+rtl/cmd/sn_cmd_sched.sv
 rtl/cmd/sn_cmd.sv
+rtl/cmd/sn_cmd_chk.sv
 dv/unit/cmd/tb_cmd_unit.sv
 dv/unit/cmd/tb_cmd.sv

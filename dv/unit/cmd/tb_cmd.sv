@@ -1,5 +1,5 @@
-// Sequencer testbench: ring, DMA and memory models, behavioural units and an
-// operation list built here from the job loop
+// Sequencer testbench: two rings, DMA and memory models, behavioural units and
+// an operation list built here from the job loop
 module tb_cmd;
   import sn_pkg::*;
 
@@ -10,6 +10,7 @@ module tb_cmd;
   localparam int FFN_ROWS = ffn_block_rows(C_CAP, HEAD_DIM * H_CAP, F_CAP);
   localparam int RING_SIZE = 8;
   localparam logic [31:0] RING_BASE = 32'h0001_0000;
+  localparam logic [31:0] RING1_BASE = 32'h0001_8000;
   localparam int MAX_LATENCY = 40;
   localparam int ABORT_LIMIT = 2000;
 
@@ -29,6 +30,7 @@ module tb_cmd;
     int unsigned logits;
     int unsigned kv;
     int unsigned random;
+    int unsigned save;
   } desc_t;
 
   typedef struct {
@@ -45,12 +47,15 @@ module tb_cmd;
   longint cycle;
   int checks;
 
-  sn_ring_if ring ();
+  sn_ring_if ring0 ();
+  sn_ring_if ring1 ();
   sn_perf_if perf ();
   sn_job_if job ();
   sn_dma_ctl_if dma_ctl ();
   sn_dma_rd_if dma_rd ();
   sn_dma_wr_if dma_wr ();
+  sn_dma_rd_if dma_rd_ring ();
+  sn_dma_wr_if dma_wr_ring ();
   sn_op_if op_wld ();
   sn_op_if op_tmx ();
   sn_op_if op_nrm ();
@@ -68,12 +73,15 @@ module tb_cmd;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .ring(ring.cmd),
+      .ring0(ring0.cmd),
+      .ring1(ring1.cmd),
       .perf(perf.cmd),
       .job(job.cmd),
       .dma_ctl(dma_ctl.cmd),
       .dma_rd(dma_rd.client),
       .dma_wr(dma_wr.client),
+      .dma_rd_ring(dma_rd_ring.client),
+      .dma_wr_ring(dma_wr_ring.client),
       .op_wld(op_wld.cmd),
       .op_tmx(op_tmx.cmd),
       .op_nrm(op_nrm.cmd),
@@ -109,57 +117,154 @@ module tb_cmd;
     mem[addr+1] = token[15:8];
   endtask
 
-  // Ring registers as sn_csr keeps them
-  logic [15:0] ring_head;
-  assign ring.head = ring_head;
-  assign ring.base = RING_BASE[31:6];
-  assign ring.size = 16'(RING_SIZE);
+  // Ring registers as sn_csr keeps them, both rings of the same size
+  logic [RINGS-1:0] ring_enable;
+  logic [RINGS-1:0] ring_abort;
+  logic [RINGS-1:0] ring_layer_switch;
+  logic [15:0] ring_tail[RINGS];
+  logic [15:0] ring_head[RINGS];
+  logic [RINGS-1:0] ring_busy;
+  logic [RINGS-1:0] ring_complete;
+  code_e ring_complete_code[RINGS];
+  logic [31:0] ring_complete_detail[RINGS];
+  logic [RINGS-1:0] ring_complete_ring_err;
+
+  function automatic logic [31:0] ring_base(input int ring);
+    return (ring == 0) ? RING_BASE : RING1_BASE;
+  endfunction
+
+  // Ring of a slot address, or -1
+  function automatic int ring_of(input int unsigned addr);
+    for (int r = 0; r < RINGS; r++) begin
+      if (addr >= ring_base(r) && addr < ring_base(r) + 64 * RING_SIZE) return r;
+    end
+    return -1;
+  endfunction
+
+  assign ring0.enable = ring_enable[0];
+  assign ring0.abort = ring_abort[0];
+  assign ring0.layer_switch = ring_layer_switch[0];
+  assign ring0.tail = ring_tail[0];
+  assign ring0.head = ring_head[0];
+  assign ring0.base = RING_BASE[31:6];
+  assign ring0.size = 16'(RING_SIZE);
+  assign ring_busy[0] = ring0.busy;
+  assign ring_complete[0] = ring0.complete;
+  assign ring_complete_code[0] = ring0.complete_code;
+  assign ring_complete_detail[0] = ring0.complete_detail;
+  assign ring_complete_ring_err[0] = ring0.complete_ring_err;
+
+  assign ring1.enable = ring_enable[1];
+  assign ring1.abort = ring_abort[1];
+  assign ring1.layer_switch = ring_layer_switch[1];
+  assign ring1.tail = ring_tail[1];
+  assign ring1.head = ring_head[1];
+  assign ring1.base = RING1_BASE[31:6];
+  assign ring1.size = 16'(RING_SIZE);
+  assign ring_busy[1] = ring1.busy;
+  assign ring_complete[1] = ring1.complete;
+  assign ring_complete_code[1] = ring1.complete_code;
+  assign ring_complete_detail[1] = ring1.complete_detail;
+  assign ring_complete_ring_err[1] = ring1.complete_ring_err;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) ring_head <= '0;
-    else if (ring.complete) ring_head <= 16'((ring_head + 1) % RING_SIZE);
+    for (int r = 0; r < RINGS; r++) begin
+      if (!rst_n) ring_head[r] <= '0;
+      else if (ring_complete[r]) ring_head[r] <= 16'((ring_head[r] + 1) % RING_SIZE);
+    end
   end
 
-  completion_t completions[4096];
-  int completed;
-  int completions_read;
+  completion_t completions[RINGS][4096];
+  int completed[RINGS];
+  int completions_read[RINGS];
   always_ff @(posedge clk) begin
+    for (int r = 0; r < RINGS; r++) begin
+      if (!rst_n) begin
+        completed[r] <= 0;
+      end else if (ring_complete[r]) begin
+        completions[r][completed[r]] <= '{
+            int'(ring_complete_code[r]),
+            ring_complete_detail[r],
+            ring_complete_ring_err[r],
+            cycle
+        };
+        completed[r] <= completed[r] + 1;
+      end
+    end
+  end
+
+  // Status writes. Each completion follows exactly one status write to the
+  // slot it ends, and that write has had its response by then. Responses
+  // come back in issue order, so a queue names the ring of each.
+  int status_open[RINGS];
+  int status_answered[RINGS];
+  int status_order[$];
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      completed <= 0;
-    end else if (ring.complete) begin
-      completions[completed] <= '{
-          int'(ring.complete_code),
-          ring.complete_detail,
-          ring.complete_ring_err,
-          cycle
-      };
-      completed <= completed + 1;
+      status_order.delete();
+      for (int r = 0; r < RINGS; r++) begin
+        status_open[r] = 0;
+        status_answered[r] = 0;
+      end
+    end else begin
+      if (dma_wr_ring.req_valid && dma_wr_ring.req_ready) begin
+        int r;
+        r = ring_of(dma_wr_ring.req_addr);
+        if (r >= 0) begin
+          status_order.push_back(r);
+          status_open[r]++;
+        end
+      end
+      if (dma_ctl.ring_wr_resp) begin
+        int r;
+        if (status_order.size() == 0) $fatal(1, "ring write response without a status write");
+        r = status_order.pop_front();
+        status_open[r]--;
+        status_answered[r]++;
+      end
+      for (int r = 0; r < RINGS; r++) begin
+        if (ring_complete[r]) begin
+          if (status_open[r] != 0 || status_answered[r] != 1)
+            $fatal(
+                1,
+                "ring %0d completes with %0d status writes answered and %0d open",
+                r,
+                status_answered[r],
+                status_open[r]
+            );
+          status_answered[r] = 0;
+        end
+      end
     end
   end
 
   // Per-job counters, cleared by the test sequence between jobs
   logic count_clear;
 
-  // DMA model
+  // DMA model. Both read clients share one in-order queue and both write
+  // clients one burst queue, as the single AXI ID of sn_dma gives.
   typedef struct {
     int unsigned addr;
     int words;
     longint due;
     bit reported;
     bit dropped;
+    bit ring;
   } rd_req_t;
 
   typedef struct {
     int unsigned addr;
     int beats;
     int taken;
-    bit token;
+    int session;
   } wr_req_t;
 
   // A write burst as the bus sees it. Token and row bursts name their item,
   // the token or logits row they belong to, in the order the job wrote them.
+  // The session of a status write is its ring.
   typedef enum int {
-    KIND_PLAIN,
+    KIND_STATUS,
     KIND_TOKEN,
     KIND_ROW
   } kind_e;
@@ -176,6 +281,7 @@ module tb_cmd;
     int beats;
     bit last;
     kind_e kind;
+    int session;
     int item;
     logic [BEAT_W-1:0] data;
     logic [BEAT_BYTES-1:0] strb;
@@ -185,18 +291,24 @@ module tb_cmd;
 
   rd_req_t rd_queue[$];
   wr_req_t wr_queue[$];
+  wr_req_t wr_ring_queue[$];
   burst_t queued[$];
   burst_t issued[$];
-  item_e token_items[$];
-  item_e row_items[$];
+  item_e token_items[RINGS][$];
+  item_e row_items[RINGS][$];
   longint last_b_due;
   longint spill_writes[$];
+  longint save_writes[$];
+  int save_owner[$];
   int rd_beat;
   int rd_count;
   logic wr_idle_q;
   logic rd_ready_q;
   logic wr_ready_q;
   logic data_ready_q;
+  logic ring_rd_ready_q;
+  logic ring_wr_ready_q;
+  logic ring_data_ready_q;
   int unsigned rd_err_lo;
   int unsigned rd_err_hi;
   int unsigned wr_err_lo;
@@ -205,11 +317,13 @@ module tb_cmd;
   code_e wr_err_code;
   int rd_reqs;
   int wr_reqs;
-  int unsigned first_rd_addr;
-  int first_rd_words;
   int unsigned rd_log_addr[$];
   int rd_log_words[$];
   int flushes;
+  int ring_reads[RINGS];
+  int ring_writes[RINGS];
+  int unsigned last_desc_addr[RINGS];
+  int last_desc_words[RINGS];
 
   // Bus knobs. A stalled AW keeps bursts queued, and a flush drops the queued
   // ones unless flush_keeps_queued is set. rd_beat_gap holds each read beat
@@ -221,21 +335,47 @@ module tb_cmd;
   int b_lat_max;
 
   op_t head_done_op;
-  desc_t cur;
+  desc_t cur[RINGS];
 
-  assign dma_rd.req_ready  = rd_ready_q && !dma_ctl.flush;
-  assign dma_wr.req_ready  = wr_ready_q;
+  assign dma_rd.req_ready = rd_ready_q && !dma_ctl.flush;
+  assign dma_wr.req_ready = wr_ready_q;
   assign dma_wr.data_ready = data_ready_q;
-  assign dma_ctl.rd_idle   = (rd_count == 0);
-  assign dma_ctl.wr_idle   = wr_idle_q && (spill_writes.size() == 0);
+  assign dma_rd_ring.req_ready = ring_rd_ready_q;
+  assign dma_wr_ring.req_ready = ring_wr_ready_q;
+  assign dma_wr_ring.data_ready = ring_data_ready_q;
+  assign dma_ctl.rd_idle = (rd_count == 0);
+  assign dma_ctl.wr_idle = wr_idle_q && (spill_writes.size() == 0) && (save_writes.size() == 0);
 
   function automatic bit in_range(input int unsigned addr, input int unsigned lo,
                                   input int unsigned hi);
     return (addr >= lo) && (addr < hi);
   endfunction
 
+  // Session of a job buffer address. Ring 1 jobs keep their buffers in a
+  // window of their own, see make_desc.
+  function automatic int session_of(input int unsigned addr);
+    return in_range(addr, 32'h0060_0000, 32'h00a0_0000) ? 1 : 0;
+  endfunction
+
+  // Session whose job is on the job bus
+  int bus_session;
+  assign bus_session = session_of(job.job.tokens_base);
+
   function automatic bit burst_bad(input int unsigned addr, input int beats);
     return (wr_err_lo < addr + 16 * beats) && (wr_err_hi > addr) && (wr_err_hi > wr_err_lo);
+  endfunction
+
+  // Job traffic of a session still open on the bus: reads not yet returned,
+  // writes not yet answered. Descriptor reads and status writes do not count.
+  function automatic int job_traffic(input int session);
+    int n;
+    n = 0;
+    foreach (rd_queue[i]) if (!rd_queue[i].ring && session_of(rd_queue[i].addr) == session) n++;
+    foreach (wr_queue[i]) if (wr_queue[i].session == session) n++;
+    foreach (queued[i]) if (queued[i].kind != KIND_STATUS && queued[i].session == session) n++;
+    foreach (issued[i]) if (issued[i].kind != KIND_STATUS && issued[i].session == session) n++;
+    foreach (save_owner[i]) if (save_owner[i] == session) n++;
+    return n;
   endfunction
 
   // Leading OK tokens or rows, which the status block counts
@@ -254,13 +394,14 @@ module tb_cmd;
   endfunction
 
   // A logits row goes out in bursts of up to 16 beats inside a 4 KiB page
-  task automatic queue_row(input int unsigned addr, input int beats);
+  task automatic queue_row(input int unsigned addr, input int beats, input int session);
     burst_t burst;
     int room;
-    burst = '{kind: KIND_PLAIN, default: 0};
+    burst = '{kind: KIND_STATUS, default: 0};
     burst.kind = KIND_ROW;
-    burst.item = row_items.size();
-    row_items.push_back(ITEM_PENDING);
+    burst.session = session;
+    burst.item = row_items[session].size();
+    row_items[session].push_back(ITEM_PENDING);
     while (beats > 0) begin
       room = (4096 - addr % 4096) / 16;
       burst.addr = addr;
@@ -275,19 +416,34 @@ module tb_cmd;
   endtask
 
   task automatic drop_item(input burst_t burst);
-    if (burst.kind == KIND_TOKEN && token_items[burst.item] == ITEM_PENDING)
-      token_items[burst.item] = ITEM_DROPPED;
-    if (burst.kind == KIND_ROW && row_items[burst.item] == ITEM_PENDING)
-      row_items[burst.item] = ITEM_DROPPED;
+    if (burst.kind == KIND_TOKEN && token_items[burst.session][burst.item] == ITEM_PENDING)
+      token_items[burst.session][burst.item] = ITEM_DROPPED;
+    if (burst.kind == KIND_ROW && row_items[burst.session][burst.item] == ITEM_PENDING)
+      row_items[burst.session][burst.item] = ITEM_DROPPED;
   endtask
 
   task automatic answer_item(input burst_t burst);
     item_e state;
     state = burst.bad ? ITEM_FAILED : (burst.last ? ITEM_OK : ITEM_PENDING);
-    if (burst.kind == KIND_TOKEN && token_items[burst.item] != ITEM_FAILED)
-      token_items[burst.item] = state;
-    if (burst.kind == KIND_ROW && row_items[burst.item] != ITEM_FAILED)
-      row_items[burst.item] = state;
+    if (burst.kind == KIND_TOKEN && token_items[burst.session][burst.item] != ITEM_FAILED)
+      token_items[burst.session][burst.item] = state;
+    if (burst.kind == KIND_ROW && row_items[burst.session][burst.item] != ITEM_FAILED)
+      row_items[burst.session][burst.item] = state;
+  endtask
+
+  // A session may start job traffic only while the other has none open
+  task automatic check_alone(input int session, input string what);
+    if (job_traffic(1 - session) != 0)
+      $fatal(
+          1,
+          "%s of session %0d while session %0d has %0d transfers open",
+          what,
+          session,
+          1 - session,
+          job_traffic(
+              1 - session
+          )
+      );
   endtask
 
   always @(posedge clk) begin
@@ -296,6 +452,10 @@ module tb_cmd;
     dma_rd.data_last <= 1'b0;
     dma_rd.data_err <= 1'b0;
     dma_rd.data <= '0;
+    dma_rd_ring.data_valid <= 1'b0;
+    dma_rd_ring.data_last <= 1'b0;
+    dma_rd_ring.data_err <= 1'b0;
+    dma_rd_ring.data <= '0;
     dma_ctl.err <= 1'b0;
     dma_ctl.err_code <= CODE_NONE;
     dma_ctl.err_addr <= '0;
@@ -303,13 +463,21 @@ module tb_cmd;
     dma_ctl.resp_row <= 1'b0;
     dma_ctl.resp_last <= 1'b0;
     dma_ctl.resp_ok <= 1'b0;
+    dma_ctl.ring_err <= 1'b0;
+    dma_ctl.ring_wr_resp <= 1'b0;
+    dma_ctl.ring_wr_ok <= 1'b0;
     if (!rst_n) begin
       rd_queue.delete();
       wr_queue.delete();
+      wr_ring_queue.delete();
       queued.delete();
       issued.delete();
-      token_items.delete();
-      row_items.delete();
+      for (int r = 0; r < RINGS; r++) begin
+        token_items[r].delete();
+        row_items[r].delete();
+        ring_reads[r]  = 0;
+        ring_writes[r] = 0;
+      end
       last_b_due = 0;
       rd_beat <= 0;
       rd_count <= 0;
@@ -317,48 +485,90 @@ module tb_cmd;
       rd_ready_q <= 1'b0;
       wr_ready_q <= 1'b0;
       data_ready_q <= 1'b0;
+      ring_rd_ready_q <= 1'b0;
+      ring_wr_ready_q <= 1'b0;
+      ring_data_ready_q <= 1'b0;
+      dma_ctl.ring_err_code <= CODE_NONE;
       rd_reqs <= 0;
       wr_reqs <= 0;
       flushes <= 0;
     end else if (count_clear) begin
       rd_log_addr.delete();
       rd_log_words.delete();
-      token_items.delete();
-      row_items.delete();
+      for (int r = 0; r < RINGS; r++) begin
+        token_items[r].delete();
+        row_items[r].delete();
+      end
       rd_reqs <= 0;
       wr_reqs <= 0;
       flushes <= 0;
     end else begin
       int rd_delta;
+      int rd_new;
+      int wr_new;
       burst_t burst;
       rd_delta = 0;
+      rd_new   = 0;
+      wr_new   = 0;
       read_err = 1'b0;
       if (dma_ctl.flush) flushes <= flushes + 1;
 
-      // Read requests
+      // Descriptor reads, one slot of the ring whose head it is
+      if (dma_rd_ring.req_valid && dma_rd_ring.req_ready) begin
+        rd_req_t entry;
+        int r;
+        r = ring_of(dma_rd_ring.req_addr);
+        if (dma_ctl.flush) $fatal(1, "descriptor read taken in a flush cycle");
+        if (r < 0 || dma_rd_ring.req_addr != ring_base(
+                r
+            ) + 64 * ring_head[r] || dma_rd_ring.req_words != 12)
+          $fatal(1, "bad descriptor read %h %0d", dma_rd_ring.req_addr, dma_rd_ring.req_words);
+        if (!ring_busy[r] || status_open[r] != 0)
+          $fatal(1, "descriptor read of ring %0d outside a taken slot", r);
+        entry.addr = dma_rd_ring.req_addr;
+        entry.words = int'(dma_rd_ring.req_words);
+        entry.due = cycle + longint'($urandom_range(MAX_LATENCY, 4));
+        entry.reported = 1'b0;
+        entry.dropped = 1'b0;
+        entry.ring = 1'b1;
+        rd_queue.push_back(entry);
+        ring_reads[r]++;
+        last_desc_addr[r]  = entry.addr;
+        last_desc_words[r] = entry.words;
+        rd_new++;
+        rd_delta += 1;
+      end
+
+      // Job reads
       if (dma_rd.req_valid && dma_rd.req_ready) begin
         rd_req_t entry;
         if (dma_rd.req_addr[1:0] != 0 || dma_rd.req_words == 0)
           $fatal(1, "bad read request %h %0d", dma_rd.req_addr, dma_rd.req_words);
+        if (ring_of(dma_rd.req_addr) >= 0) $fatal(1, "ring read on the job read client");
+        check_alone(session_of(dma_rd.req_addr), "read");
         entry.addr = dma_rd.req_addr;
         entry.words = int'(dma_rd.req_words);
         entry.due = cycle + longint'($urandom_range(MAX_LATENCY, 4));
         entry.reported = 1'b0;
         entry.dropped = 1'b0;
+        entry.ring = 1'b0;
         rd_queue.push_back(entry);
         rd_log_addr.push_back(entry.addr);
         rd_log_words.push_back(entry.words);
-        if (rd_reqs == 0) begin
-          first_rd_addr  <= dma_rd.req_addr;
-          first_rd_words <= int'(dma_rd.req_words);
-        end
-        rd_reqs <= rd_reqs + 1;
+        rd_new++;
         rd_delta += 1;
       end
+      rd_reqs <= rd_reqs + rd_new;
 
       // Like sn_dma, a flush drops every read beat not yet handed out. The
-      // bursts still drain, so rd_idle stays low until they are done.
-      if (dma_ctl.flush) foreach (rd_queue[i]) rd_queue[i].dropped = 1'b1;
+      // bursts still drain, so rd_idle stays low until they are done. sn_cmd
+      // raises no flush while a descriptor read is open.
+      if (dma_ctl.flush) begin
+        foreach (rd_queue[i]) begin
+          if (rd_queue[i].ring) $fatal(1, "flush with a descriptor read outstanding");
+          rd_queue[i].dropped = 1'b1;
+        end
+      end
 
       // Read data, realigned to word 0
       if (rd_queue.size() != 0 && cycle >= rd_queue[0].due && $urandom_range(3, 0) != 0) begin
@@ -375,15 +585,27 @@ module tb_cmd;
         end
         last = (4 * (rd_beat + 1) >= rd_queue[0].words);
         if (!rd_queue[0].dropped) begin
-          dma_rd.data_valid <= 1'b1;
-          dma_rd.data <= beat;
-          dma_rd.data_last <= last;
-          dma_rd.data_err <= read_err;
+          if (rd_queue[0].ring) begin
+            dma_rd_ring.data_valid <= 1'b1;
+            dma_rd_ring.data <= beat;
+            dma_rd_ring.data_last <= last;
+            dma_rd_ring.data_err <= read_err;
+          end else begin
+            dma_rd.data_valid <= 1'b1;
+            dma_rd.data <= beat;
+            dma_rd.data_last <= last;
+            dma_rd.data_err <= read_err;
+          end
         end
         if (read_err && !rd_queue[0].reported) begin
-          dma_ctl.err <= 1'b1;
-          dma_ctl.err_code <= rd_err_code;
-          dma_ctl.err_addr <= {rd_queue[0].addr[31:4], 4'b0};
+          if (rd_queue[0].ring) begin
+            dma_ctl.ring_err <= 1'b1;
+            dma_ctl.ring_err_code <= rd_err_code;
+          end else begin
+            dma_ctl.err <= 1'b1;
+            dma_ctl.err_code <= rd_err_code;
+            dma_ctl.err_addr <= {rd_queue[0].addr[31:4], 4'b0};
+          end
           rd_queue[0].reported = 1'b1;
         end else begin
           read_err = 1'b0;
@@ -398,50 +620,97 @@ module tb_cmd;
         end
       end
 
-      // Write requests and data of the cmd client. Anything outside the
-      // ring is a token write.
+      // Token writes of the cmd client
       if (dma_wr.req_valid && dma_wr.req_ready) begin
         wr_req_t entry;
         if (dma_wr.req_addr[3:0] != 0 || dma_wr.req_beats != 1)
           $fatal(1, "bad write request %h %0d", dma_wr.req_addr, dma_wr.req_beats);
-        entry.addr  = dma_wr.req_addr;
+        if (ring_of(dma_wr.req_addr) >= 0)
+          $fatal(1, "status write to %h on the job write client", dma_wr.req_addr);
+        if (!dma_ctl.wr_token) $fatal(1, "token write to %h without wr_token", dma_wr.req_addr);
+        check_alone(session_of(dma_wr.req_addr), "token write");
+        entry.addr = dma_wr.req_addr;
         entry.beats = int'(dma_wr.req_beats);
         entry.taken = 0;
-        entry.token = !in_range(dma_wr.req_addr, RING_BASE, RING_BASE + 64 * RING_SIZE);
-        if (dma_ctl.wr_token != entry.token)
-          $fatal(1, "wr_token %0b on the write to %h", dma_ctl.wr_token, dma_wr.req_addr);
+        entry.session = session_of(dma_wr.req_addr);
         wr_queue.push_back(entry);
-        wr_reqs <= wr_reqs + 1;
+        wr_new++;
       end
+
+      // Status writes, the status block of the slot at the head
+      if (dma_wr_ring.req_valid && dma_wr_ring.req_ready) begin
+        wr_req_t entry;
+        int r;
+        r = ring_of(dma_wr_ring.req_addr);
+        if (dma_ctl.flush) $fatal(1, "status write taken in a flush cycle");
+        if (r < 0 || dma_wr_ring.req_addr != ring_base(
+                r
+            ) + 64 * ring_head[r] + 48 || dma_wr_ring.req_beats != 1)
+          $fatal(1, "bad status write %h %0d", dma_wr_ring.req_addr, dma_wr_ring.req_beats);
+        entry.addr = dma_wr_ring.req_addr;
+        entry.beats = int'(dma_wr_ring.req_beats);
+        entry.taken = 0;
+        entry.session = r;
+        wr_ring_queue.push_back(entry);
+        ring_writes[r]++;
+        wr_new++;
+      end
+      wr_reqs <= wr_reqs + wr_new;
+
       if (dma_wr.data_valid && dma_wr.data_ready) begin
         if (wr_queue.size() == 0) $fatal(1, "write data before its request");
         wr_queue[0].taken++;
         if (dma_wr.data_last != (wr_queue[0].taken == wr_queue[0].beats))
           $fatal(1, "write last flag out of place");
-        burst = '{kind: KIND_PLAIN, default: 0};
+        burst = '{kind: KIND_STATUS, default: 0};
         burst.addr = wr_queue[0].addr;
         burst.beats = 1;
         burst.last = 1'b1;
-        burst.kind = wr_queue[0].token ? KIND_TOKEN : KIND_PLAIN;
+        burst.kind = KIND_TOKEN;
+        burst.session = wr_queue[0].session;
         burst.data = dma_wr.data;
         burst.strb = dma_wr.strb;
         burst.bad = burst_bad(burst.addr, 1);
-        if (wr_queue[0].token) begin
-          burst.item = token_items.size();
-          token_items.push_back(ITEM_PENDING);
-        end
+        burst.item = token_items[burst.session].size();
+        token_items[burst.session].push_back(ITEM_PENDING);
         queued.push_back(burst);
         void'(wr_queue.pop_front());
       end
 
-      // Logits rows of the head unit, handed over as its operation ends
-      if (op_head.done && head_done_op.kind == OP_HEAD) begin
-        queue_row(head_done_op.addr, cur.vocab / 4);
+      if (dma_wr_ring.data_valid && dma_wr_ring.data_ready) begin
+        if (wr_ring_queue.size() == 0) $fatal(1, "status data before its request");
+        wr_ring_queue[0].taken++;
+        if (dma_wr_ring.data_last != (wr_ring_queue[0].taken == wr_ring_queue[0].beats))
+          $fatal(1, "status last flag out of place");
+        burst = '{kind: KIND_STATUS, default: 0};
+        burst.addr = wr_ring_queue[0].addr;
+        burst.beats = 1;
+        burst.last = 1'b1;
+        burst.session = wr_ring_queue[0].session;
+        burst.data = dma_wr_ring.data;
+        burst.strb = dma_wr_ring.strb;
+        burst.bad = burst_bad(burst.addr, 1);
+        queued.push_back(burst);
+        void'(wr_ring_queue.pop_front());
       end
 
-      // A flush finds no half-taken write and drops the queued bursts
+      // Logits rows of the head unit, handed over as its operation ends
+      if (op_head.done && head_done_op.kind == OP_HEAD) begin
+        int s;
+        s = session_of(head_done_op.addr);
+        check_alone(s, "logits row");
+        queue_row(head_done_op.addr, cur[s].vocab / 4, s);
+      end
+
+      // A flush finds no half-taken write and drops the queued bursts. No
+      // status write is open at a flush.
       if (dma_ctl.flush) begin
         if (wr_queue.size() != 0) $fatal(1, "flush with a write request taken but not its data");
+        if (wr_ring_queue.size() != 0) $fatal(1, "flush with a status write taken");
+        foreach (queued[i])
+        if (queued[i].kind == KIND_STATUS) $fatal(1, "flush with a status write queued");
+        foreach (issued[i])
+        if (issued[i].kind == KIND_STATUS) $fatal(1, "flush with a status write unanswered");
         if (!flush_keeps_queued) begin
           foreach (queued[i]) drop_item(queued[i]);
           queued.delete();
@@ -462,15 +731,23 @@ module tb_cmd;
         issued.push_back(burst);
       end
 
-      // Write responses in issue order
+      // Write responses in issue order. Those of status writes go to the ring
+      // signals, the others to the job signals.
       if (issued.size() != 0 && cycle >= issued[0].due && !read_err) begin
         burst = issued.pop_front();
-        if (burst.bad) begin
-          dma_ctl.err <= 1'b1;
-          dma_ctl.err_code <= wr_err_code;
-          dma_ctl.err_addr <= burst.addr;
-        end
-        if (burst.kind != KIND_PLAIN) begin
+        if (burst.kind == KIND_STATUS) begin
+          dma_ctl.ring_wr_resp <= 1'b1;
+          dma_ctl.ring_wr_ok   <= !burst.bad;
+          if (burst.bad) begin
+            dma_ctl.ring_err <= 1'b1;
+            dma_ctl.ring_err_code <= wr_err_code;
+          end
+        end else begin
+          if (burst.bad) begin
+            dma_ctl.err <= 1'b1;
+            dma_ctl.err_code <= wr_err_code;
+            dma_ctl.err_addr <= burst.addr;
+          end
           dma_ctl.resp_token <= (burst.kind == KIND_TOKEN);
           dma_ctl.resp_row <= (burst.kind == KIND_ROW);
           dma_ctl.resp_last <= burst.last;
@@ -480,10 +757,14 @@ module tb_cmd;
       end
 
       rd_count <= rd_count + rd_delta;
-      wr_idle_q <= (wr_queue.size() == 0) && (queued.size() == 0) && (issued.size() == 0);
+      wr_idle_q <= (wr_queue.size() == 0) && (wr_ring_queue.size() == 0) &&
+          (queued.size() == 0) && (issued.size() == 0);
       rd_ready_q <= ($urandom_range(1, 0) != 0);
       wr_ready_q <= ($urandom_range(1, 0) != 0);
       data_ready_q <= ($urandom_range(1, 0) != 0);
+      ring_rd_ready_q <= ($urandom_range(1, 0) != 0);
+      ring_wr_ready_q <= ($urandom_range(1, 0) != 0);
+      ring_data_ready_q <= ($urandom_range(1, 0) != 0);
     end
   end
 
@@ -500,6 +781,11 @@ module tb_cmd;
   int nrm_accepted;
   int att_accepted;
   int head_accepted;
+  int wld_pending;
+  int tmx_pending;
+  int nrm_pending;
+  int att_pending;
+  int head_pending;
   int no_fault;
 
   assign no_fault = -1;
@@ -516,7 +802,8 @@ module tb_cmd;
       .fault_code(CODE_BAD_TRIT),
       .fault_data(32'h0305_0011),
       .done_op(wld_done_op),
-      .accepted(wld_accepted)
+      .accepted(wld_accepted),
+      .pending(wld_pending)
   );
 
   tb_cmd_unit #(
@@ -531,7 +818,8 @@ module tb_cmd;
       .fault_code(CODE_NONE),
       .fault_data(32'h0),
       .done_op(tmx_done_op),
-      .accepted(tmx_accepted)
+      .accepted(tmx_accepted),
+      .pending(tmx_pending)
   );
 
   tb_cmd_unit #(
@@ -546,7 +834,8 @@ module tb_cmd;
       .fault_code(CODE_AXI_DECERR),
       .fault_data(32'h0000_7770),
       .done_op(nrm_done_op),
-      .accepted(nrm_accepted)
+      .accepted(nrm_accepted),
+      .pending(nrm_pending)
   );
 
   tb_cmd_unit #(
@@ -561,7 +850,8 @@ module tb_cmd;
       .fault_code(CODE_NONE),
       .fault_data(32'h0),
       .done_op(att_done_op),
-      .accepted(att_accepted)
+      .accepted(att_accepted),
+      .pending(att_pending)
   );
 
   tb_cmd_unit #(
@@ -577,11 +867,13 @@ module tb_cmd;
       .fault_code(CODE_NONE),
       .fault_data(32'h0),
       .done_op(head_done_op),
-      .accepted(head_accepted)
+      .accepted(head_accepted),
+      .pending(head_pending)
   );
 
   op_t spm_done_op;
   int  spm_accepted;
+  int  spm_pending;
 
   tb_cmd_unit #(
       .DEPTH(1),
@@ -596,30 +888,113 @@ module tb_cmd;
       .fault_code(CODE_NONE),
       .fault_data(32'h0),
       .done_op(spm_done_op),
-      .accepted(spm_accepted)
+      .accepted(spm_accepted),
+      .pending(spm_pending)
   );
 
-  // The write responses of a spill arrive well after its done, and keep the
-  // bus from reporting idle until then
+  // The write responses of a spill or a save arrive well after its done, and
+  // keep the bus from reporting idle until then. Save writes belong to the
+  // session on the job bus.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spill_writes.delete();
+      save_writes.delete();
+      save_owner.delete();
     end else begin
       if (op_spm.done && spm_done_op.kind == OP_SPILL) begin
         spill_writes.push_back(cycle + longint'($urandom_range(120, 10)));
       end
       if (spill_writes.size() != 0 && cycle >= spill_writes[0]) void'(spill_writes.pop_front());
+      if (op_spm.done && spm_done_op.kind == OP_SAVE) begin
+        save_writes.push_back(cycle + longint'($urandom_range(120, 10)));
+        save_owner.push_back(bus_session);
+      end
+      if (save_writes.size() != 0 && cycle >= save_writes[0]) begin
+        void'(save_writes.pop_front());
+        void'(save_owner.pop_front());
+      end
     end
   end
 
-  // Head tokens handed out in order
-  int head_list [$];
-  int head_next;
-  assign head_token = 32'((head_next < head_list.size()) ? head_list[head_next] : 5);
+  // Empty flags of the loader and the array. Each rises up to three cycles
+  // after its unit has finished the last operation, and falls as soon as an
+  // operation is offered.
+  int wld_quiet;
+  int tmx_quiet;
+  int wld_lag;
+  int tmx_lag;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || count_clear) head_next <= 0;
-    else if (op_head.done && head_done_op.kind == OP_HEAD) head_next <= head_next + 1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job.panels_empty <= 1'b0;
+      job.tile_empty <= 1'b0;
+      wld_quiet <= 0;
+      tmx_quiet <= 0;
+      wld_lag <= 0;
+      tmx_lag <= 0;
+    end else begin
+      if (op_wld.valid || wld_pending != 0) begin
+        job.panels_empty <= 1'b0;
+        wld_quiet <= 0;
+        wld_lag <= $urandom_range(3, 0);
+      end else begin
+        job.panels_empty <= (wld_quiet >= wld_lag);
+        wld_quiet <= wld_quiet + 1;
+      end
+      if (op_tmx.valid || tmx_pending != 0) begin
+        job.tile_empty <= 1'b0;
+        tmx_quiet <= 0;
+        tmx_lag <= $urandom_range(3, 0);
+      end else begin
+        job.tile_empty <= (tmx_quiet >= tmx_lag);
+        tmx_quiet <= tmx_quiet + 1;
+      end
+    end
+  end
+
+  // While both rings have a job, the job bus moves to the other session only
+  // after a cycle with both units empty
+  logic [ADDR_W-1:0] bus_tokens_q;
+  logic units_empty_q;
+  int bus_switches;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_tokens_q  <= '0;
+      units_empty_q <= 1'b0;
+      bus_switches  <= 0;
+    end else begin
+      if (session_of(job.job.tokens_base) != session_of(bus_tokens_q) && ring_busy == '1) begin
+        if (!units_empty_q) $fatal(1, "job bus moved to the other session with a unit busy");
+        bus_switches <= bus_switches + 1;
+      end
+      bus_tokens_q  <= job.job.tokens_base;
+      units_empty_q <= job.panels_empty && job.tile_empty;
+    end
+  end
+
+  // Head tokens, a list per session. The head unit takes the next token of
+  // the session whose logits an OP_HEAD writes when it takes the operation.
+  int head_list[$];
+  int session_heads[RINGS][$];
+  int head_used[RINGS];
+  int head_session;
+  logic [31:0] next_head0;
+  logic [31:0] next_head1;
+
+  assign head_session = session_of(op_head.op.addr);
+  assign next_head0 =
+      32'((head_used[0] < session_heads[0].size()) ? session_heads[0][head_used[0]] : 5);
+  assign next_head1 =
+      32'((head_used[1] < session_heads[1].size()) ? session_heads[1][head_used[1]] : 5);
+  assign head_token = (head_session == 0) ? next_head0 : next_head1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < RINGS; r++) head_used[r] <= 0;
+    end else if (op_head.valid && op_head.ready && op_head.op.kind == OP_HEAD) begin
+      head_used[head_session] <= head_used[head_session] + 1;
+    end
   end
 
   // Epilogue sinks, in order per sink and in either order against tmx done
@@ -664,6 +1039,8 @@ module tb_cmd;
   // Observed operations and their completion order
   op_t seen_main[$];
   op_t seen_wld[$];
+  int seen_session[$];
+  int seen_wld_session[$];
   int open_total;
   int open_embed;
   int open_attend;
@@ -708,12 +1085,20 @@ module tb_cmd;
         $fatal(1, "op %s issued while a spill is open", op.kind.name());
     end
     if (op.kind == OP_FILL && !dma_ctl.wr_idle) $fatal(1, "fill issued before wr_idle");
+
+    // Only the session that holds the units issues, and only while its ring
+    // is busy and the other session has nothing on the bus
+    if (!ring_busy[bus_session])
+      $fatal(1, "op %s of session %0d while its ring is idle", op.kind.name(), bus_session);
+    check_alone(bus_session, "operation");
   endtask
 
   always_ff @(posedge clk) begin
     if (!rst_n || count_clear) begin
       seen_main.delete();
       seen_wld.delete();
+      seen_session.delete();
+      seen_wld_session.delete();
     end
     if (!rst_n || job.flush) begin
       open_total  = 0;
@@ -739,15 +1124,18 @@ module tb_cmd;
       // Issue
       if (op_wld.valid && op_wld.ready) begin
         seen_wld.push_back(op_wld.op);
+        seen_wld_session.push_back(bus_session);
         if (op_wld.op.kind != OP_MATMUL) begin
           check_issue(op_wld.op);
           seen_main.push_back(op_wld.op);
+          seen_session.push_back(bus_session);
           opened[4]++;
         end
       end
       if (op_tmx.valid && op_tmx.ready) begin
         check_issue(op_tmx.op);
         seen_main.push_back(op_tmx.op);
+        seen_session.push_back(bus_session);
         opened[3]++;
         mm_kv.push_back(op_tmx.op.matrix == MAT_K || op_tmx.op.matrix == MAT_V);
         mm_tmx_done.push_back(1'b0);
@@ -756,35 +1144,43 @@ module tb_cmd;
       if (op_nrm.valid && op_nrm.ready) begin
         check_issue(op_nrm.op);
         seen_main.push_back(op_nrm.op);
+        seen_session.push_back(bus_session);
         opened[0]++;
       end
       if (op_att.valid && op_att.ready) begin
         check_issue(op_att.op);
         seen_main.push_back(op_att.op);
+        seen_session.push_back(bus_session);
         opened[2]++;
       end
       if (op_head.valid && op_head.ready) begin
         check_issue(op_head.op);
         seen_main.push_back(op_head.op);
+        seen_session.push_back(bus_session);
         opened[kind_class(op_head.op.kind)]++;
       end
       if (op_spm.valid && op_spm.ready) begin
         check_issue(op_spm.op);
         seen_main.push_back(op_spm.op);
+        seen_session.push_back(bus_session);
         if (op_spm.op.kind == OP_FILL) begin
           opened[0]++;
           open_fill++;
-        end else begin
+        end else if (op_spm.op.kind == OP_SPILL) begin
           open_spill++;
           spill_layer = int'(op_spm.op.layer);
+        end else begin
+          opened[0]++;
         end
       end
       if (op_spm.done) begin
         if (spm_done_op.kind == OP_FILL) begin
           closed[0]++;
           open_fill--;
-        end else begin
+        end else if (spm_done_op.kind == OP_SPILL) begin
           open_spill--;
+        end else begin
+          closed[0]++;
         end
       end
 
@@ -828,13 +1224,17 @@ module tb_cmd;
     end
   end
 
-  // Every cycle: busy shows on the job counter strobe
+  // Every cycle: either ring busy shows on the job counter strobe
   always_ff @(posedge clk) begin
-    if (rst_n && perf.job_active != ring.busy) $fatal(1, "job_active differs from busy");
+    if (rst_n && perf.job_active != (ring_busy != '0)) $fatal(1, "job_active differs from busy");
   end
 
   // Expected operations, from the job loop
   op_t want_main[$];
+  int want_bounds[$];
+  int want_layer_at[$];
+  int want_layer_row[$];
+  int want_layer_count[$];
   int want_generated;
   int want_scored;
   int want_decodes;
@@ -846,6 +1246,14 @@ module tb_cmd;
     op.kind = kind;
     return op;
   endfunction
+
+  // A layer boundary of a job that switches by layer, with the live X rows a
+  // switch there saves
+  task automatic note_layer_bound(input int row, input int count);
+    want_layer_at.push_back(want_main.size());
+    want_layer_row.push_back(row);
+    want_layer_count.push_back(count);
+  endtask
 
   task automatic want_prefill(input int rows, input int layers, input int first_head,
                               input int window[$], input int unsigned logits, input int vocab,
@@ -860,6 +1268,7 @@ module tb_cmd;
       want_main.push_back(op);
     end
     for (int l = 0; l < layers; l++) begin
+      if (l > 0) note_layer_bound(0, rows);
       for (int set = 0; set < 2; set++) begin
         op = op_plain(OP_TBL_NORM);
         op.norm_sel = NORM_SEL_W'(2 * l + set);
@@ -939,6 +1348,7 @@ module tb_cmd;
         want_main.push_back(op);
       end
     end
+    note_layer_bound(0, rows);
     op = op_plain(OP_TBL_NORM);
     op.norm_sel = NORM_SEL_W'(2 * layers);
     want_main.push_back(op);
@@ -984,6 +1394,7 @@ module tb_cmd;
     op.token = TOKEN_W'(window[last]);
     want_main.push_back(op);
     for (int l = 0; l < layers; l++) begin
+      if (l > 0) note_layer_bound(last, 1);
       for (int set = 0; set < 2; set++) begin
         op = op_plain(OP_TBL_NORM);
         op.norm_sel = NORM_SEL_W'(2 * l + set);
@@ -1021,6 +1432,7 @@ module tb_cmd;
       op.codes = CREG_FCODES;
       want_main.push_back(op);
     end
+    note_layer_bound(last, 1);
     op = op_plain(OP_TBL_NORM);
     op.norm_sel = NORM_SEL_W'(2 * layers);
     want_main.push_back(op);
@@ -1038,6 +1450,10 @@ module tb_cmd;
     int seq[$];
     int window[$];
     want_main.delete();
+    want_bounds.delete();
+    want_layer_at.delete();
+    want_layer_row.delete();
+    want_layer_count.delete();
     want_tokens.delete();
     want_generated = 0;
     want_scored = 0;
@@ -1062,6 +1478,7 @@ module tb_cmd;
           want_prefill(rows, d.layers, rows - 1, window, d.logits, d.vocab, k, rand_word,
                        d.kv_en != 0 && n < d.window);
         end
+        want_bounds.push_back(want_main.size());
         token = head_list[k];
         seq.push_back(token);
         want_tokens.push_back(token);
@@ -1083,6 +1500,7 @@ module tb_cmd;
         for (int i = start; i < new_end; i++) window.push_back(seq[i]);
         want_prefill(new_end - start, d.layers, stop - start, window, d.logits, d.vocab, stop,
                      32'h0);
+        want_bounds.push_back(want_main.size());
         want_scored += new_end - stop;
         stop = new_end;
       end
@@ -1095,6 +1513,7 @@ module tb_cmd;
   always_ff @(posedge clk) begin
     if (!rst_n || count_clear) job_checked <= 1'b0;
     if (rst_n && op_wld.valid && op_wld.ready && op_wld.op.kind == OP_TBL_JOB) begin
+      desc_t  c;
       longint d;
       longint layer_bytes;
       longint trit;
@@ -1105,34 +1524,35 @@ module tb_cmd;
       longint cosine;
       longint sine;
       longint exp_table;
-      d = 32 * cur.heads;
-      layer_bytes = (4 * d * d + 3 * d * cur.ffn) / 4;
-      trit = cur.image + 8;
-      alpha = trit + cur.layers * layer_bytes;
-      emb = alpha + 28 * cur.layers;
-      scale = emb + cur.vocab * d;
-      norm = scale + 4 * cur.vocab;
-      cosine = norm + 2 * d * (2 * cur.layers + 1);
-      sine = cosine + 64 * cur.p_rope;
-      exp_table = sine + 64 * cur.p_rope;
-      if (job.job.d != DIM_W'(d) || job.job.f != FDIM_W'(cur.ffn) ||
-          job.job.v != VOCAB_W'(cur.vocab) || job.job.c != COUNT_W'(cur.window) ||
-          job.job.layers != 5'(cur.layers) || job.job.heads != 5'(cur.heads) ||
-          job.job.p_rope != COUNT_W'(cur.p_rope) || job.job.mode != mode_e'(cur.mode) ||
+      c = cur[bus_session];
+      d = 32 * c.heads;
+      layer_bytes = (4 * d * d + 3 * d * c.ffn) / 4;
+      trit = c.image + 8;
+      alpha = trit + c.layers * layer_bytes;
+      emb = alpha + 28 * c.layers;
+      scale = emb + c.vocab * d;
+      norm = scale + 4 * c.vocab;
+      cosine = norm + 2 * d * (2 * c.layers + 1);
+      sine = cosine + 64 * c.p_rope;
+      exp_table = sine + 64 * c.p_rope;
+      if (job.job.d != DIM_W'(d) || job.job.f != FDIM_W'(c.ffn) ||
+          job.job.v != VOCAB_W'(c.vocab) || job.job.c != COUNT_W'(c.window) ||
+          job.job.layers != 5'(c.layers) || job.job.heads != 5'(c.heads) ||
+          job.job.p_rope != COUNT_W'(c.p_rope) || job.job.mode != mode_e'(c.mode) ||
           job.job.layer_bytes != 32'(layer_bytes) || job.job.trit_base != 32'(trit) ||
           job.job.alpha_base != 32'(alpha) || job.job.emb_base != 32'(emb) ||
           job.job.scale_base != 32'(scale) || job.job.norm_base != 32'(norm) ||
           job.job.cos_base != 32'(cosine) || job.job.sin_base != 32'(sine) ||
           job.job.exp_base != 32'(exp_table) || job.job.sig_base != 32'(exp_table + 4100) ||
-          job.job.tokens_base != cur.tokens || job.job.logits_base != cur.logits ||
-          job.job.kv_base != cur.kv || job.job.rand_base != cur.random)
+          job.job.tokens_base != c.tokens || job.job.logits_base != c.logits ||
+          job.job.kv_base != c.kv || job.job.rand_base != c.random)
         $fatal(1, "job shape or section address mismatch");
       job_checked <= 1'b1;
     end
   end
 
   // Ring control
-  int tail;
+  int tail[RINGS];
 
   task automatic tick(input int n);
     repeat (n) @(posedge clk);
@@ -1140,10 +1560,14 @@ module tb_cmd;
 
   desc_t base_desc;
 
+  // Ring 1 jobs take their buffers 4 MiB higher, which is how session_of
+  // tells the sessions apart
   function automatic desc_t make_desc(input int mode, input int window, input int prompt,
                                       input int count, input int layers, input int heads,
-                                      input int ffn, input int vocab);
+                                      input int ffn, input int vocab, input int ring = 0);
     desc_t d;
+    int unsigned offset;
+    offset = (ring == 0) ? 0 : 32'h0040_0000;
     d.mode = mode;
     d.kv_en = 0;
     d.layers = layers;
@@ -1155,16 +1579,17 @@ module tb_cmd;
     d.prompt = prompt;
     d.count = count;
     d.image = 32'h0100_0000;
-    d.tokens = 32'h0020_0000 + 32'(16 * $urandom_range(7, 0));
-    d.logits = 32'h0030_0000;
-    d.kv = 32'h0040_0000;
-    d.random = 32'h0050_0000;
+    d.tokens = 32'h0020_0000 + offset + 32'(16 * $urandom_range(7, 0));
+    d.logits = 32'h0030_0000 + offset;
+    d.kv = 32'h0040_0000 + offset;
+    d.random = 32'h0050_0000 + offset;
+    d.save = 32'hdead_beef;
     return d;
   endfunction
 
-  task automatic write_desc(input int slot, input desc_t d);
+  task automatic write_desc(input int slot, input desc_t d, input int ring = 0);
     int unsigned a;
-    a = RING_BASE + 64 * slot;
+    a = ring_base(ring) + 64 * slot;
     put_word(a + 0, 32'(d.mode) | (32'(d.kv_en) << 8));
     put_word(a + 4, 32'(d.layers) | (32'(d.heads) << 8) | (32'(d.ffn) << 16));
     put_word(a + 8, 32'(d.vocab) | (32'(d.window) << 16));
@@ -1175,7 +1600,7 @@ module tb_cmd;
     put_word(a + 28, d.logits);
     put_word(a + 32, d.kv);
     put_word(a + 36, d.random);
-    put_word(a + 40, 32'hdead_beef);
+    put_word(a + 40, d.save);
     put_word(a + 44, 32'hdead_beef);
     for (int i = 48; i < 64; i++) mem[a+i] = 8'hee;
   endtask
@@ -1214,34 +1639,55 @@ module tb_cmd;
     checks++;
   endtask
 
-  task automatic post(input desc_t d);
-    write_desc(tail, d);
-    cur = d;
+  // A job posted on a ring takes the head tokens in head_list. Without
+  // clear the logs of a job already running on the other ring stay.
+  task automatic post(input desc_t d, input int ring = 0, input bit clear = 1'b1);
+    write_desc(tail[ring], d, ring);
+    cur[ring] = d;
+    session_heads[ring] = head_list;
     @(negedge clk);
-    count_clear = 1'b1;
-    @(negedge clk);
-    count_clear = 1'b0;
-    tail = (tail + 1) % RING_SIZE;
-    ring.tail = 16'(tail);
+    head_used[ring] = 0;
+    if (clear) begin
+      count_clear = 1'b1;
+      @(negedge clk);
+      count_clear = 1'b0;
+    end
+    tail[ring] = (tail[ring] + 1) % RING_SIZE;
+    ring_tail[ring] = 16'(tail[ring]);
   endtask
 
-  task automatic wait_done(output completion_t done, input longint limit);
+  function automatic int completions_pending(input int ring);
+    return completed[ring] - completions_read[ring];
+  endfunction
+
+  task automatic wait_done(output completion_t done, input longint limit, input int ring = 0);
     longint start;
     start = cycle;
-    while (completed == completions_read) begin
+    while (completions_pending(
+        ring
+    ) == 0) begin
       @(posedge clk);
-      if (cycle - start > limit) $fatal(1, "no completion after %0d cycles", limit);
+      if (cycle - start > limit)
+        $fatal(
+            1,
+            "ring %0d: no completion after %0d cycles (busy %b, %0d operations in %0d turns)",
+            ring,
+            limit,
+            ring_busy,
+            seen_main.size(),
+            turns_seen()
+        );
     end
-    done = completions[completions_read];
-    completions_read++;
+    done = completions[ring][completions_read[ring]];
+    completions_read[ring]++;
     tick(2);
   endtask
 
   task automatic expect_status(input int slot, input completion_t done, input int code,
                                input int unsigned detail, input bit ring_err, input int generated,
-                               input int scored, input bit written);
+                               input int scored, input bit written, input int ring = 0);
     int unsigned a;
-    a = RING_BASE + 64 * slot;
+    a = ring_base(ring) + 64 * slot;
     if (done.code != code || done.detail != detail || done.ring_err != ring_err)
       $fatal(
           1,
@@ -1339,40 +1785,44 @@ module tb_cmd;
   endtask
 
   // A job that must end with OK, checked op by op
-  task automatic run_good(input desc_t d, input int heads[$]);
+  task automatic run_good(input desc_t d, input int heads[$], input int ring = 0);
     int tokens[$];
     completion_t done;
     int slot;
-    slot = tail;
+    slot = tail[ring];
     write_tokens(d, tokens);
     head_list = heads;
     want_job(d, tokens);
-    post(d);
-    wait_done(done, 2_000_000);
-    expect_status(slot, done, CODE_OK, 0, 1'b0, want_generated, want_scored, 1'b1);
+    post(d, ring);
+    wait_done(done, 2_000_000, ring);
+    expect_status(slot, done, CODE_OK, 0, 1'b0, want_generated, want_scored, 1'b1, ring);
     expect_ops(1'b1);
+    foreach (seen_session[i]) begin
+      if (seen_session[i] != ring) $fatal(1, "operation %0d issued for the other session", i);
+    end
     if (leading_ok(
-            token_items
+            token_items[ring]
         ) != ((d.mode != 2) ? want_generated : 0) || (d.mode == 2 && leading_ok(
-            row_items
+            row_items[ring]
         ) != want_scored))
       $fatal(
           1,
           "the bus answered %0d tokens and %0d rows",
           leading_ok(
-              token_items
+              token_items[ring]
           ),
           leading_ok(
-              row_items
+              row_items[ring]
           )
       );
     if (d.mode != 2) expect_tokens(d, want_generated);
     expect_rand_reads(d, (d.mode == 1) ? want_generated : 0);
     if (!job_checked) $fatal(1, "section addresses not checked");
-    if (first_rd_addr != RING_BASE + 64 * slot || first_rd_words != 12)
-      $fatal(1, "descriptor read at %h for %0d words", first_rd_addr, first_rd_words);
-    $display("job slot %0d mode %0d P %0d N %0d C %0d: %0d ops, generated %0d scored %0d", slot,
-             d.mode, d.prompt, d.count, d.window, seen_main.size(), want_generated, want_scored);
+    if (last_desc_addr[ring] != ring_base(ring) + 64 * slot || last_desc_words[ring] != 12)
+      $fatal(1, "descriptor read at %h for %0d words", last_desc_addr[ring], last_desc_words[ring]);
+    $display("ring %0d job slot %0d mode %0d P %0d N %0d C %0d: %0d ops, generated %0d scored %0d",
+             ring, slot, d.mode, d.prompt, d.count, d.window, seen_main.size(), want_generated,
+             want_scored);
   endtask
 
   // A cached generation job, with the number of decode steps it must hold
@@ -1382,14 +1832,14 @@ module tb_cmd;
       $fatal(1, "%0d cached decode steps in the expected job, want %0d", want_decodes, decodes);
   endtask
 
-  task automatic run_bad(input desc_t d, input string what);
+  task automatic run_bad(input desc_t d, input string what, input int ring = 0);
     completion_t done;
     int slot;
-    slot = tail;
+    slot = tail[ring];
     want_main.delete();
-    post(d);
-    wait_done(done, 10_000);
-    expect_status(slot, done, CODE_BAD_DESCRIPTOR, 0, 1'b0, 0, 0, 1'b1);
+    post(d, ring);
+    wait_done(done, 10_000, ring);
+    expect_status(slot, done, CODE_BAD_DESCRIPTOR, 0, 1'b0, 0, 0, 1'b1, ring);
     if (seen_main.size() != 0 || seen_wld.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
       $fatal(
           1,
@@ -1402,13 +1852,223 @@ module tb_cmd;
   endtask
 
   // ABORT as sn_csr raises it, which also clears ENABLE
-  task automatic abort_job(output longint when);
+  task automatic abort_job(output longint when, input int ring = 0);
     @(negedge clk);
-    ring.abort = 1'b1;
+    ring_abort[ring] = 1'b1;
     when = cycle;
     @(negedge clk);
-    ring.abort  = 1'b0;
-    ring.enable = 1'b0;
+    ring_abort[ring]  = 1'b0;
+    ring_enable[ring] = 1'b0;
+  endtask
+
+  // Two rings at once. Each ring's expected job is kept apart, and the
+  // operations are then checked against the order the turns must give.
+  op_t plan_ops[RINGS][$];
+  int plan_bounds[RINGS][$];
+  int plan_heads[RINGS][$];
+  int plan_tokens[RINGS][$];
+  int plan_generated[RINGS];
+  int plan_scored[RINGS];
+  int plan_layer_at[RINGS][$];
+  int plan_layer_row[RINGS][$];
+  int plan_layer_count[RINGS][$];
+  int plan_slot[RINGS];
+  bit plan_switch[RINGS];
+  desc_t plan_desc[RINGS];
+  op_t merged_ops[$];
+  int merged_session[$];
+
+  task automatic plan_job(input int ring, input desc_t d, input int heads[$]);
+    int tokens[$];
+    write_tokens(d, tokens);
+    head_list = heads;
+    want_job(d, tokens);
+    plan_ops[ring] = want_main;
+    plan_bounds[ring] = want_bounds;
+    plan_heads[ring] = heads;
+    plan_tokens[ring] = want_tokens;
+    plan_generated[ring] = want_generated;
+    plan_scored[ring] = want_scored;
+    plan_layer_at[ring] = want_layer_at;
+    plan_layer_row[ring] = want_layer_row;
+    plan_layer_count[ring] = want_layer_count;
+    plan_desc[ring] = d;
+  endtask
+
+  // Doorbells of both rings in one cycle
+  task automatic post_both();
+    for (int r = 0; r < RINGS; r++) begin
+      plan_slot[r]   = tail[r];
+      plan_switch[r] = ring_layer_switch[r];
+      write_desc(tail[r], plan_desc[r], r);
+      cur[r] = plan_desc[r];
+      session_heads[r] = plan_heads[r];
+    end
+    @(negedge clk);
+    for (int r = 0; r < RINGS; r++) head_used[r] = 0;
+    count_clear = 1'b1;
+    @(negedge clk);
+    count_clear = 1'b0;
+    for (int r = 0; r < RINGS; r++) begin
+      tail[r] = (tail[r] + 1) % RING_SIZE;
+      ring_tail[r] = 16'(tail[r]);
+    end
+  endtask
+
+  // The save or the restore of rows row to row + count - 1, in blocks of at
+  // most 64 rows
+  task automatic merge_rows(input op_kind_e kind, input int ring, input int row, input int count);
+    for (int first = row; first < row + count; first += BLOCK_MAX) begin
+      op_t op;
+      op = op_plain(kind);
+      op.row = POS_W'(first);
+      op.count = BCOUNT_W'((row + count - first < BLOCK_MAX) ? row + count - first : BLOCK_MAX);
+      op.addr = plan_desc[ring].save & ~32'hf;
+      merged_ops.push_back(op);
+      merged_session.push_back(ring);
+    end
+  endtask
+
+  // Ring 0 takes the first turn. While the other ring has work, a turn ends
+  // at the next boundary: the end of a step or window, and for a ring that
+  // switches by layer also the layer boundaries, where the live rows are
+  // saved. A resumed turn starts with a table load when the two jobs use
+  // different tables, then restores the rows a layer boundary saved. Ring 1
+  // stops after steps1 steps when it is aborted while parked.
+  task automatic merge_turns(input bit reload, input int steps1);
+    int pos[RINGS];
+    int stop[RINGS];
+    int next_step[RINGS];
+    int next_layer[RINGS];
+    bit started[RINGS];
+    int parked_row[RINGS];
+    int parked_count[RINGS];
+    int turn;
+    int last;
+    merged_ops.delete();
+    merged_session.delete();
+    for (int r = 0; r < RINGS; r++) begin
+      int steps;
+      steps = (r == 1 && steps1 >= 0) ? steps1 : plan_bounds[r].size();
+      stop[r] = (steps > 0) ? plan_bounds[r][steps-1] : 0;
+      pos[r] = 0;
+      next_step[r] = 0;
+      next_layer[r] = plan_switch[r] ? 0 : plan_layer_at[r].size();
+      started[r] = 1'b0;
+      parked_count[r] = 0;
+    end
+    turn = 0;
+    last = -1;
+    while (pos[0] < stop[0] || pos[1] < stop[1]) begin
+      int r;
+      r = (pos[turn] < stop[turn]) ? turn : 1 - turn;
+      if (started[r] && last != r) begin
+        if (reload) begin
+          merged_ops.push_back(op_plain(OP_TBL_JOB));
+          merged_session.push_back(r);
+        end
+        if (parked_count[r] != 0) merge_rows(OP_RESTORE, r, parked_row[r], parked_count[r]);
+        parked_count[r] = 0;
+      end
+      forever begin
+        int bound;
+        bit layer;
+        layer = next_layer[r] < plan_layer_at[r].size() &&
+            plan_layer_at[r][next_layer[r]] < plan_bounds[r][next_step[r]];
+        bound = layer ? plan_layer_at[r][next_layer[r]] : plan_bounds[r][next_step[r]];
+        for (int i = pos[r]; i < bound; i++) begin
+          merged_ops.push_back(plan_ops[r][i]);
+          merged_session.push_back(r);
+        end
+        pos[r] = bound;
+        if (pos[r] >= stop[r]) break;
+        if (pos[1-r] < stop[1-r]) begin
+          if (layer) begin
+            parked_row[r]   = plan_layer_row[r][next_layer[r]];
+            parked_count[r] = plan_layer_count[r][next_layer[r]];
+            merge_rows(OP_SAVE, r, parked_row[r], parked_count[r]);
+            next_layer[r]++;
+          end else begin
+            next_step[r]++;
+          end
+          break;
+        end
+        if (layer) next_layer[r]++;
+        else next_step[r]++;
+      end
+      started[r] = 1'b1;
+      last = r;
+      turn = 1 - r;
+    end
+  endtask
+
+  function automatic int turns_seen();
+    int n;
+    n = 0;
+    foreach (seen_session[i]) if (i == 0 || seen_session[i] != seen_session[i-1]) n++;
+    return n;
+  endfunction
+
+  // A save or a restore is defined by its rows and its address alone
+  function automatic bit op_match(input op_t seen, input op_t want);
+    if (want.kind == OP_SAVE || want.kind == OP_RESTORE)
+      return seen.kind == want.kind && seen.row == want.row && seen.count == want.count &&
+          seen.addr == want.addr;
+    return seen == want;
+  endfunction
+
+  task automatic expect_merged();
+    int w;
+    foreach (seen_main[i]) begin
+      if (i >= merged_ops.size()) $fatal(1, "more operations than the two job loops");
+      if (!op_match(seen_main[i], merged_ops[i]) || seen_session[i] != merged_session[i])
+        $fatal(
+            1,
+            "operation %0d is %s %h of session %0d, want %s %h of session %0d",
+            i,
+            seen_main[i].kind.name(),
+            seen_main[i],
+            seen_session[i],
+            merged_ops[i].kind.name(),
+            merged_ops[i],
+            merged_session[i]
+        );
+    end
+    if (seen_main.size() != merged_ops.size())
+      $fatal(1, "saw %0d operations, want %0d", seen_main.size(), merged_ops.size());
+    w = 0;
+    foreach (merged_ops[i]) begin
+      if (merged_ops[i].kind == OP_MATMUL || merged_ops[i].kind == OP_TBL_JOB ||
+          merged_ops[i].kind == OP_TBL_NORM) begin
+        if (w >= seen_wld.size() || seen_wld[w] != merged_ops[i] ||
+            seen_wld_session[w] != merged_session[i])
+          $fatal(1, "loader operation %0d differs", w);
+        w++;
+      end
+    end
+    if (w != seen_wld.size()) $fatal(1, "%0d loader operations, want %0d", seen_wld.size(), w);
+    checks++;
+  endtask
+
+  // Status, tokens or rows and random words of one ring's planned job
+  task automatic expect_plan(input int ring, input completion_t done, input int code,
+                             input int generated, input int scored);
+    desc_t d;
+    d = plan_desc[ring];
+    expect_status(plan_slot[ring], done, code, 0, 1'b0, generated, scored, 1'b1, ring);
+    if (d.mode != 2) begin
+      want_tokens = plan_tokens[ring];
+      expect_tokens(d, generated);
+      if (leading_ok(token_items[ring]) != generated)
+        $fatal(1, "ring %0d: the bus answered %0d tokens", ring, leading_ok(token_items[ring]));
+    end else if (leading_ok(row_items[ring]) != scored) begin
+      $fatal(1, "ring %0d: the bus answered %0d rows", ring, leading_ok(row_items[ring]));
+    end
+    expect_rand_reads(d, (d.mode == 1) ? generated : 0);
+    if (last_desc_addr[ring] != ring_base(
+            ring
+        ) + 64 * plan_slot[ring] || last_desc_words[ring] != 12)
+      $fatal(1, "ring %0d: descriptor read at %h", ring, last_desc_addr[ring]);
   endtask
 
   function automatic int_list_t random_heads(input int count, input int vocab);
@@ -1429,16 +2089,20 @@ module tb_cmd;
     int waited;
     int rows_held;
     int rows_in_flight;
+    string what;
 
     seed_random(20260);
     checks = 0;
-    tail = 0;
-    completions_read = 0;
     count_clear = 1'b0;
     rst_n = 1'b0;
-    ring.enable = 1'b0;
-    ring.tail = '0;
-    ring.abort = 1'b0;
+    for (int r = 0; r < RINGS; r++) begin
+      tail[r] = 0;
+      completions_read[r] = 0;
+      ring_enable[r] = 1'b0;
+      ring_tail[r] = '0;
+      ring_abort[r] = 1'b0;
+      ring_layer_switch[r] = 1'b0;
+    end
     wld_fault_at = -1;
     nrm_fault_at = -1;
     rd_err_lo = 0;
@@ -1456,7 +2120,7 @@ module tb_cmd;
     rst_n = 1'b1;
     tick(2);
     @(negedge clk);
-    ring.enable = 1'b1;
+    ring_enable[0] = 1'b1;
 
     // Greedy generation at C = 16, P below, at and above C
     run_good(make_desc(0, 16, 5, 3, 2, 2, 64, 100), random_heads(3, 100));
@@ -1610,7 +2274,7 @@ module tb_cmd;
 
     // Bad token inside the window of a generation job
     d = make_desc(0, 16, 21, 3, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     put_token(d.tokens + 2 * 3, 64);
     put_token(d.tokens + 2 * 9, 70);
@@ -1625,7 +2289,7 @@ module tb_cmd;
 
     // Bad token that first shows in the second scoring window
     d = make_desc(2, 16, 30, 0, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     put_token(d.tokens + 2 * 20, 16'hffff);
     head_list = random_heads(30, 64);
@@ -1638,24 +2302,27 @@ module tb_cmd;
 
     // Loader fault in the middle of the second step
     d = make_desc(0, 16, 6, 4, 2, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(4, 64);
     want_job(d, tokens);
     wld_fault_at = wld_accepted + 40;
     post(d);
     wait_done(done, 200_000);
-    expect_status(slot, done, CODE_BAD_TRIT, 32'h0305_0011, 1'b0, leading_ok(token_items), 0, 1'b1);
+    expect_status(slot, done, CODE_BAD_TRIT, 32'h0305_0011, 1'b0, leading_ok(token_items[0]), 0,
+                  1'b1);
     expect_ops(1'b0);
-    if (leading_ok(token_items) == 0 || leading_ok(token_items) >= 4 || flushes != 1)
-      $fatal(1, "loader fault: %0d tokens written, %0d flushes", leading_ok(token_items), flushes);
-    expect_tokens(d, leading_ok(token_items));
+    if (leading_ok(token_items[0]) == 0 || leading_ok(token_items[0]) >= 4 || flushes != 1)
+      $fatal(
+          1, "loader fault: %0d tokens written, %0d flushes", leading_ok(token_items[0]), flushes
+      );
+    expect_tokens(d, leading_ok(token_items[0]));
     wld_fault_at = -1;
-    $display("loader fault after %0d tokens", leading_ok(token_items));
+    $display("loader fault after %0d tokens", leading_ok(token_items[0]));
 
     // Norm unit fault, then a clean job
     d = make_desc(2, 16, 20, 0, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     want_job(d, tokens);
     nrm_fault_at = nrm_accepted + 3;
@@ -1668,7 +2335,7 @@ module tb_cmd;
 
     // Read error on the window tokens
     d = make_desc(0, 16, 40, 2, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(2, 64);
     want_job(d, tokens);
@@ -1685,7 +2352,7 @@ module tb_cmd;
 
     // Write error on the second generated token
     d = make_desc(0, 16, 7, 3, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(3, 64);
     want_job(d, tokens);
@@ -1702,7 +2369,7 @@ module tb_cmd;
 
     // Read error on the random word of the second sampled step
     d = make_desc(1, 16, 9, 3, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(3, 64);
     want_job(d, tokens);
@@ -1720,7 +2387,7 @@ module tb_cmd;
 
     // Descriptor read error, then the ring goes on
     d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     rd_err_lo = RING_BASE + 64 * slot + 20;
     rd_err_hi = RING_BASE + 64 * slot + 24;
     rd_err_code = CODE_AXI_DECERR;
@@ -1734,10 +2401,10 @@ module tb_cmd;
     run_good(make_desc(0, 16, 3, 1, 1, 1, 16, 64), random_heads(1, 64));
     $display("descriptor read error");
 
-    // SLVERR on the second descriptor beat with the last beat held back, so
-    // the flush drops it before the ring sees it
+    // SLVERR on the second descriptor beat with the last beat held back,
+    // which the ring must drop
     d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     rd_err_lo = RING_BASE + 64 * slot + 16;
     rd_err_hi = RING_BASE + 64 * slot + 32;
     rd_err_code = CODE_AXI_SLVERR;
@@ -1755,7 +2422,7 @@ module tb_cmd;
 
     // Status write error: the job's own code with the ring error flag
     d = make_desc(0, 16, 4, 1, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(1, 64);
     want_job(d, tokens);
@@ -1773,7 +2440,7 @@ module tb_cmd;
     // rows are issued and answered OKAY before the error arrives, and none of
     // them may count.
     d = make_desc(2, 16, 40, 0, 1, 2, 32, 128);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(40, 128);
     want_job(d, tokens);
@@ -1786,10 +2453,10 @@ module tb_cmd;
     wait_done(done, 200_000);
     expect_status(slot, done, CODE_AXI_SLVERR, wr_err_lo, 1'b0, 0, 5, 1'b1);
     expect_ops(1'b0);
-    if (row_items[5] != ITEM_FAILED || count_items(row_items, ITEM_OK) <= 5)
+    if (row_items[0][5] != ITEM_FAILED || count_items(row_items[0], ITEM_OK) <= 5)
       $fatal(1, "row write error: no later row was answered OKAY");
     $display("write error on logits row 5, %0d later rows answered OKAY", count_items(
-             row_items, ITEM_OK) - 5);
+             row_items[0], ITEM_OK) - 5);
     wr_err_lo = 0;
     wr_err_hi = 0;
     b_lat_min = 3;
@@ -1799,19 +2466,19 @@ module tb_cmd;
     // drops it, or issues it once AW moves again, and it counts only then.
     for (int keep = 0; keep < 2; keep++) begin
       d = make_desc(0, 16, 6, 4, 1, 1, 16, 64);
-      slot = tail;
+      slot = tail[0];
       write_tokens(d, tokens);
       head_list = random_heads(4, 64);
       want_job(d, tokens);
       flush_keeps_queued = 1'(keep);
       post(d);
       waited = 0;
-      while (token_items.size() != 1 || token_items[0] != ITEM_OK) begin
+      while (token_items[0].size() != 1 || token_items[0][0] != ITEM_OK) begin
         @(negedge clk);
         if (++waited > 100_000) $fatal(1, "first token never answered");
       end
       aw_stall = 1'b1;
-      while (token_items.size() < 2) begin
+      while (token_items[0].size() < 2) begin
         @(negedge clk);
         if (++waited > 200_000) $fatal(1, "second token never queued");
       end
@@ -1822,12 +2489,12 @@ module tb_cmd;
       aw_stall = 1'b0;
       wait_done(done, ABORT_LIMIT);
       expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 1 + keep, 0, 1'b1);
-      if (token_items[1] != (keep ? ITEM_OK : ITEM_DROPPED))
-        $fatal(1, "queued token is %s", token_items[1].name());
+      if (token_items[0][1] != (keep ? ITEM_OK : ITEM_DROPPED))
+        $fatal(1, "queued token is %s", token_items[0][1].name());
       expect_tokens(d, 1 + keep);
       expect_ops(1'b0);
       @(negedge clk);
-      ring.enable = 1'b1;
+      ring_enable[0] = 1'b1;
       $display("token queued behind a stalled AW at an abort, %0s", keep ? "issued" : "dropped");
     end
     flush_keeps_queued = 1'b0;
@@ -1835,7 +2502,7 @@ module tb_cmd;
     // With a long B delay the abort comes while the row and the token of
     // step 1 wait for their responses, which then arrive OKAY and count
     d = make_desc(0, 16, 6, 4, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(4, 64);
     want_job(d, tokens);
@@ -1843,7 +2510,7 @@ module tb_cmd;
     b_lat_max = 240;
     post(d);
     waited = 0;
-    while (token_items.size() != 2 || queued.size() != 0) begin
+    while (token_items[0].size() != 2 || queued.size() != 0) begin
       @(negedge clk);
       if (++waited > 200_000) $fatal(1, "second token never issued");
     end
@@ -1854,14 +2521,14 @@ module tb_cmd;
     expect_tokens(d, 2);
     expect_ops(1'b0);
     @(negedge clk);
-    ring.enable = 1'b1;
+    ring_enable[0] = 1'b1;
     $display("abort with a token write in flight");
 
     // Scoring with a long B delay. Several rows wait for B and a stalled AW
     // holds the next ones at the abort. The rows in flight count, and the
     // held ones are dropped.
     d = make_desc(2, 16, 40, 0, 1, 2, 32, 128);
-    slot = tail;
+    slot = tail[0];
     write_tokens(d, tokens);
     head_list = random_heads(40, 128);
     want_job(d, tokens);
@@ -1869,18 +2536,18 @@ module tb_cmd;
     b_lat_max = 200;
     post(d);
     waited = 0;
-    while (row_items.size() < 6) begin
+    while (row_items[0].size() < 6) begin
       @(negedge clk);
       if (++waited > 200_000) $fatal(1, "rows never written");
     end
     aw_stall = 1'b1;
-    while (row_items.size() < 8) begin
+    while (row_items[0].size() < 8) begin
       @(negedge clk);
       if (++waited > 200_000) $fatal(1, "rows never queued");
     end
     rows_held = 0;
     rows_in_flight = 0;
-    foreach (row_items[r]) begin
+    foreach (row_items[0][r]) begin
       bit held;
       bit flying;
       held   = 1'b0;
@@ -1897,55 +2564,56 @@ module tb_cmd;
     @(negedge clk);
     aw_stall = 1'b0;
     wait_done(done, ABORT_LIMIT);
-    expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, row_items.size() - rows_held, 1'b1);
+    expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, row_items[0].size() - rows_held, 1'b1);
     expect_ops(1'b0);
     @(negedge clk);
-    ring.enable = 1'b1;
-    b_lat_min   = 3;
-    b_lat_max   = MAX_LATENCY;
+    ring_enable[0] = 1'b1;
+    b_lat_min = 3;
+    b_lat_max = MAX_LATENCY;
     $display("abort with %0d rows in flight and %0d held", rows_in_flight, rows_held);
 
     // Abort while idle does nothing
     @(negedge clk);
-    ring.abort = 1'b1;
+    ring_abort[0] = 1'b1;
     @(negedge clk);
-    ring.abort = 1'b0;
+    ring_abort[0] = 1'b0;
     tick(50);
-    if (completed != completions_read || ring.busy) $fatal(1, "abort while idle started something");
+    if (completions_pending(0) != 0 || ring_busy[0])
+      $fatal(1, "abort while idle started something");
 
     // Abort in the middle of jobs, under traffic
     for (int trial = 0; trial < 12; trial++) begin
       d = make_desc(trial % 3, 32, 100, 20, 2, 2, 64, 128);
-      slot = tail;
+      slot = tail[0];
       write_tokens(d, tokens);
       head_list = random_heads(100, 128);
       want_job(d, tokens);
       post(d);
       tick(200 + $urandom_range(6000, 0));
-      if (completed != completions_read) $fatal(1, "job ended before the abort");
+      if (completions_pending(0) != 0) $fatal(1, "job ended before the abort");
       abort_job(abort_cycle);
       wait_done(done, ABORT_LIMIT);
       if (done.cycle - abort_cycle > ABORT_LIMIT) $fatal(1, "abort took too long");
-      expect_status(slot, done, CODE_ABORTED, 0, 1'b0, (d.mode != 2) ? leading_ok(token_items) : 0,
-                    (d.mode == 2) ? leading_ok(row_items) : 0, 1'b1);
+      expect_status(slot, done, CODE_ABORTED, 0, 1'b0, (d.mode != 2) ? leading_ok(token_items[0]
+                    ) : 0, (d.mode == 2) ? leading_ok(row_items[0]) : 0, 1'b1);
       expect_ops(1'b0);
       if (!dma_ctl.rd_idle || !dma_ctl.wr_idle) $fatal(1, "bus busy after an abort");
       $display("abort after %0d ops, idle in %0d cycles", seen_main.size(),
                done.cycle - abort_cycle);
       @(negedge clk);
-      ring.enable = 1'b1;
+      ring_enable[0] = 1'b1;
     end
     run_good(make_desc(0, 16, 5, 2, 1, 1, 16, 64), random_heads(2, 64));
 
     // Abort while the descriptor is fetched
     d = make_desc(0, 16, 5, 2, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     want_main.delete();
     post(d);
-    while (!ring.busy) @(negedge clk);
-    ring.abort = 1'b1;
+    while (!ring_busy[0]) @(negedge clk);
+    ring_abort[0] = 1'b1;
     @(negedge clk);
-    ring.abort = 1'b0;
+    ring_abort[0] = 1'b0;
     wait_done(done, ABORT_LIMIT);
     expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, 0, 1'b1);
 
@@ -1957,15 +2625,15 @@ module tb_cmd;
 
     // Abort with the descriptor read taken and its beats held back
     d = make_desc(0, 16, 5, 2, 1, 1, 16, 64);
-    slot = tail;
+    slot = tail[0];
     rd_beat_gap = 8;
     want_main.delete();
     post(d);
     while (rd_reqs == 0) @(negedge clk);
     tick(2);
-    ring.abort = 1'b1;
+    ring_abort[0] = 1'b1;
     @(negedge clk);
-    ring.abort = 1'b0;
+    ring_abort[0] = 1'b0;
     wait_done(done, ABORT_LIMIT);
     expect_status(slot, done, CODE_ABORTED, 0, 1'b0, 0, 0, 1'b1);
     if (seen_main.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
@@ -2003,6 +2671,188 @@ module tb_cmd;
     heads[4] = EOS_TOKEN;
     run_good(d, heads);
     if (want_decodes != 4) $fatal(1, "%0d decode steps before EOS, want 4", want_decodes);
+
+    // Ring 1 alone, with ring 0 enabled and empty
+    @(negedge clk);
+    ring_enable[1] = 1'b1;
+    run_good(make_desc(0, 16, 5, 3, 2, 2, 64, 100, 1), random_heads(3, 100), 1);
+    run_good(make_desc(1, 16, 21, 4, 1, 4, 48, 200, 1), random_heads(4, 200), 1);
+    run_good(make_desc(2, 16, 30, 0, 1, 2, 32, 128, 1), random_heads(30, 128), 1);
+    d = make_desc(0, 16, 5, 4, 1, 1, 16, 64, 1);
+    d.kv_en = 1;
+    run_good(d, random_heads(4, 64), 1);
+    if (want_decodes != 3) $fatal(1, "%0d decode steps on ring 1, want 3", want_decodes);
+    d = make_desc(0, 16, 5, 3, 1, 1, 16, 64, 1);
+    d.ffn = 24;
+    run_bad(d, "ring 1 F not a multiple of 16", 1);
+    $display("ring 1 alone");
+
+    // A bad descriptor and a failed descriptor read on ring 1 while ring 0
+    // runs. Neither reaches ring 0, whose operations stay exactly its own.
+    d = make_desc(0, 32, 40, 6, 2, 2, 64, 128);
+    slot = tail[0];
+    write_tokens(d, tokens);
+    head_list = random_heads(6, 128);
+    want_job(d, tokens);
+    post(d);
+    waited = 0;
+    while (seen_main.size() < 20) begin
+      @(negedge clk);
+      if (++waited > 100_000) $fatal(1, "ring 0 job never started");
+    end
+    begin
+      desc_t bad;
+      completion_t done1;
+      int slot1;
+      int reads1;
+      int writes1;
+      reads1  = ring_reads[1];
+      writes1 = ring_writes[1];
+      head_list.delete();
+      bad = make_desc(0, 16, 5, 3, 1, 1, 16, 64, 1);
+      bad.layers = 13;
+      slot1 = tail[1];
+      post(bad, 1, 1'b0);
+      wait_done(done1, 20_000, 1);
+      if (completions_pending(0) != 0 || !ring_busy[0])
+        $fatal(1, "ring 0 ended before the bad descriptor of ring 1");
+      expect_status(slot1, done1, CODE_BAD_DESCRIPTOR, 0, 1'b0, 0, 0, 1'b1, 1);
+      bad = make_desc(0, 16, 5, 3, 1, 1, 16, 64, 1);
+      slot1 = tail[1];
+      rd_err_lo = RING1_BASE + 64 * slot1 + 36;
+      rd_err_hi = RING1_BASE + 64 * slot1 + 40;
+      rd_err_code = CODE_AXI_DECERR;
+      post(bad, 1, 1'b0);
+      wait_done(done1, 20_000, 1);
+      if (completions_pending(0) != 0 || !ring_busy[0])
+        $fatal(1, "ring 0 ended before the failed descriptor read of ring 1");
+      expect_status(slot1, done1, CODE_AXI_DECERR, RING1_BASE + 64 * slot1, 1'b1, 0, 0, 1'b1, 1);
+      rd_err_lo = 0;
+      rd_err_hi = 0;
+      if (ring_reads[1] - reads1 != 2 || ring_writes[1] - writes1 != 2)
+        $fatal(
+            1,
+            "ring 1: %0d descriptor reads and %0d status writes, want 2 and 2",
+            ring_reads[1] - reads1,
+            ring_writes[1] - writes1
+        );
+    end
+    wait_done(done, 2_000_000);
+    expect_status(slot, done, CODE_OK, 0, 1'b0, want_generated, want_scored, 1'b1);
+    expect_ops(1'b1);
+    foreach (seen_session[i]) begin
+      if (seen_session[i] != 0) $fatal(1, "operation %0d issued for ring 1", i);
+    end
+    expect_tokens(d, want_generated);
+    if (flushes != 0) $fatal(1, "%0d flushes while ring 1 failed beside ring 0", flushes);
+    $display("bad descriptor and failed descriptor read on ring 1 while ring 0 runs");
+
+    // Doorbells of both rings in one cycle while idle. Both jobs use the same
+    // image and shape, so the tables stay on chip across the switches.
+    plan_job(0, make_desc(0, 16, 5, 3, 1, 1, 16, 64), random_heads(3, 64));
+    plan_job(1, make_desc(0, 16, 9, 5, 1, 1, 16, 64, 1), random_heads(5, 64));
+    post_both();
+    wait_done(done, 2_000_000, 0);
+    expect_plan(0, done, CODE_OK, plan_generated[0], plan_scored[0]);
+    wait_done(done, 2_000_000, 1);
+    expect_plan(1, done, CODE_OK, plan_generated[1], plan_scored[1]);
+    merge_turns(1'b0, -1);
+    expect_merged();
+    if (flushes != 0) $fatal(1, "%0d flushes between two good jobs", flushes);
+    $display("both rings, same tables: %0d ops in %0d turns, %0d switches so far",
+             seen_main.size(), turns_seen(), bus_switches);
+
+    // Sampled generation beside scoring of another model, so every resumed
+    // turn loads its tables again
+    begin
+      desc_t second;
+      second = make_desc(2, 16, 30, 0, 1, 1, 16, 64, 1);
+      second.image = 32'h0200_0000;
+      plan_job(0, make_desc(1, 16, 6, 3, 2, 2, 64, 100), random_heads(3, 100));
+      plan_job(1, second, random_heads(30, 64));
+    end
+    post_both();
+    wait_done(done, 2_000_000, 0);
+    expect_plan(0, done, CODE_OK, plan_generated[0], plan_scored[0]);
+    wait_done(done, 2_000_000, 1);
+    expect_plan(1, done, CODE_OK, plan_generated[1], plan_scored[1]);
+    merge_turns(1'b1, -1);
+    expect_merged();
+    if (flushes != 0) $fatal(1, "%0d flushes between two good jobs", flushes);
+    $display("both rings, other tables: %0d ops in %0d turns, %0d switches so far",
+             seen_main.size(), turns_seen(), bus_switches);
+
+    // ABORT of ring 1 while it is parked after its first step. It ends at
+    // once with the token of that step, and ring 0 runs on as if alone.
+    begin
+      desc_t second;
+      second = make_desc(1, 16, 8, 4, 1, 2, 32, 64, 1);
+      second.image = 32'h0200_0000;
+      plan_job(0, make_desc(0, 16, 5, 4, 1, 1, 16, 64), random_heads(4, 64));
+      plan_job(1, second, random_heads(4, 64));
+    end
+    post_both();
+    waited = 0;
+    while (turns_seen() < 3) begin
+      @(negedge clk);
+      if (++waited > 200_000) $fatal(1, "ring 0 never got its second turn");
+    end
+    tick(20);
+    if (completions_pending(0) != 0 || completions_pending(1) != 0)
+      $fatal(1, "a job ended before the abort of the parked one");
+    abort_job(abort_cycle, 1);
+    wait_done(done, ABORT_LIMIT, 1);
+    if (done.cycle - abort_cycle > ABORT_LIMIT) $fatal(1, "abort of the parked job took too long");
+    expect_plan(1, done, CODE_ABORTED, 1, 0);
+    wait_done(done, 2_000_000, 0);
+    expect_plan(0, done, CODE_OK, plan_generated[0], plan_scored[0]);
+    merge_turns(1'b1, 1);
+    expect_merged();
+    if (flushes != 0) $fatal(1, "%0d flushes for the abort of a parked job", flushes);
+    @(negedge clk);
+    ring_enable[1] = 1'b1;
+    $display("abort of the parked ring 1 job, done in %0d cycles", done.cycle - abort_cycle);
+
+    // Ring 1 switches by layer, so its turns also end before layer 1 and
+    // before the final norm. Its live rows are saved there and restored when
+    // it resumes: the whole window of a prefill, the last row of a cached
+    // decode. The second run clears LAYER_SWITCH in the first busy cycle and
+    // the third sets it there. Both writes come after the cycle the slot was
+    // taken in, so neither changes how the job switches.
+    for (int late = 0; late < 3; late++) begin
+      begin
+        desc_t second;
+        second = make_desc(0, 16, 5, 3, 2, 1, 16, 64, 1);
+        second.kv_en = 1;
+        second.save = 32'h0098_0008;
+        plan_job(0, make_desc(0, 16, 4, 4, 1, 1, 16, 64), random_heads(4, 64));
+        plan_job(1, second, random_heads(3, 64));
+      end
+      @(negedge clk);
+      ring_layer_switch[1] = (late != 2);
+      post_both();
+      if (late != 0) begin
+        waited = 0;
+        while (!ring_busy[1]) begin
+          @(negedge clk);
+          if (++waited > 1000) $fatal(1, "ring 1 never took its slot");
+        end
+        ring_layer_switch[1] = (late == 2);
+      end
+      wait_done(done, 2_000_000, 0);
+      expect_plan(0, done, CODE_OK, plan_generated[0], plan_scored[0]);
+      wait_done(done, 2_000_000, 1);
+      expect_plan(1, done, CODE_OK, plan_generated[1], plan_scored[1]);
+      merge_turns(1'b1, -1);
+      expect_merged();
+      if (flushes != 0) $fatal(1, "%0d flushes between two good jobs", flushes);
+      @(negedge clk);
+      ring_layer_switch[1] = 1'b0;
+      if (late == 0) what = "switching by layer";
+      else if (late == 1) what = "switching by layer, cleared after the take";
+      else what = "set after the take";
+      $display("ring 1 %s: %0d ops in %0d turns", what, seen_main.size(), turns_seen());
+    end
 
     if (checks == 0) $fatal(1, "no checks ran");
     $display("%0d checks", checks);

@@ -35,6 +35,7 @@ rtl/wld/sn_wld_stream_chk.sv
 rtl/wld/sn_wld_tbl.sv
 rtl/wld/sn_wld_tbl_chk.sv
 rtl/wld/sn_wld.sv
+rtl/wld/sn_wld_chk.sv
 rtl/tmx/sn_tmx_dot.sv
 rtl/tmx/sn_tmx_acc.sv
 rtl/tmx/sn_tmx_acc_chk.sv

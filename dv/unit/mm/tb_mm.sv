@@ -26,7 +26,7 @@ module tb_mm;
   ) u_wld (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job.wld),
       .op(op_wld.unit),
       .dma_rd(rd.client),
       .tile(tile.loader),
@@ -36,7 +36,7 @@ module tb_mm;
   sn_tmx u_tmx (
       .clk(clk),
       .rst_n(rst_n),
-      .job(job.unit),
+      .job(job.tmx),
       .op(op_tmx.unit),
       .tile(tile.array),
       .code_rd(code_rd.client),
@@ -258,6 +258,50 @@ module tb_mm;
     end
   end
 
+  // Empty flags. A flag seen high means every operation taken before it has
+  // completed and nothing of it is left on the unit's ports.
+  int wld_taken;
+  int tmx_taken;
+  int empty_checks;
+  int flag_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wld_taken <= 0;
+      tmx_taken <= 0;
+      empty_checks <= 0;
+    end else begin
+      if (job.panels_empty) begin
+        if (wld_taken != wld_done || tile.valid || rd.req_valid || rd.data_valid || tbl.valid) begin
+          $fatal(1, "panels_empty with loader work open: %0d of %0d done, tile %b read %b %b",
+                 wld_done, wld_taken, tile.valid, rd.req_valid, rd.data_valid);
+        end
+      end
+      if (job.tile_empty) begin
+        if (tmx_taken != tmx_done || epi.valid || code_rd.req_valid || perf.bitlinear) begin
+          $fatal(1, "tile_empty with array work open: %0d of %0d done, beat %b code %b", tmx_done,
+                 tmx_taken, epi.valid, code_rd.req_valid);
+        end
+      end
+      if (job.flush) begin
+        // Operations open at a flush never complete
+        wld_taken <= wld_done + int'(op_wld.done);
+        tmx_taken <= tmx_done + int'(op_tmx.done);
+      end else begin
+        if (op_wld.valid && op_wld.ready) wld_taken <= wld_taken + 1;
+        if (op_tmx.valid && op_tmx.ready) tmx_taken <= tmx_taken + 1;
+      end
+      if (job.panels_empty && job.tile_empty) empty_checks <= empty_checks + 1;
+    end
+  end
+
+  task automatic expect_empty(input string where);
+    if (!job.panels_empty || !job.tile_empty) begin
+      $fatal(1, "%s: panels_empty %b tile_empty %b", where, job.panels_empty, job.tile_empty);
+    end
+    flag_checks++;
+  endtask
+
   // Operation driver
   int wld_ops;
   int tmx_ops;
@@ -314,6 +358,7 @@ module tb_mm;
       end
     end
     repeat (20) @(posedge clk);
+    expect_empty("every operation done");
   endtask
 
   int epi_mark;
@@ -492,6 +537,7 @@ module tb_mm;
         @(posedge clk);
         job.flush <= 1'b0;
         repeat (5) @(posedge clk);
+        expect_empty("after the flush");
         if (faults != 1) $fatal(1, "fault raised %0d times", faults);
         faults = 0;
         wld_ops = wld_done;
@@ -505,8 +551,9 @@ module tb_mm;
 
     wait_idle();
     report_group();
-    checks = epi_seen + tbl_seen + fault_checks;
-    $display("deferred line writes: %0d", deferred_lines);
+    checks = epi_seen + tbl_seen + fault_checks + flag_checks;
+    $display("deferred line writes: %0d, cycles with both units empty: %0d", deferred_lines,
+             empty_checks);
     if (deferred_lines == 0) $fatal(1, "deferred line writes not exercised");
     $display("checks %0d, beats %0d, table writes %0d, cycles %0d", checks, epi_seen, tbl_seen,
              cycle);
