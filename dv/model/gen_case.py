@@ -8,8 +8,8 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from sn_model.case import (ABORT_BOUND, DATA_BASE, RING_BASE, CaseSpec, JobSpec,  # noqa: E402
-                           build_case)
+from sn_model.case import (ABORT_BOUND, DATA_BASE, RING1_BASE, RING_BASE, CaseSpec,  # noqa: E402
+                           JobSpec, build_case)
 from sn_model.image import (MATRIX_INDEX, MAXIMUM, REFERENCE, FixedRow, ImageOptions,  # noqa: E402
                             Shape)
 from sn_model.jobs import CUT_BUILD, FULL_BUILD  # noqa: E402
@@ -36,6 +36,14 @@ def parse_modes(text):
         if mode not in ("greedy", "sampled", "score"):
             raise argparse.ArgumentTypeError(f"unknown mode {mode}")
     return modes
+
+
+def parse_models(text):
+    models = text.split(",")
+    for model in models:
+        if model not in ("shared", "own"):
+            raise argparse.ArgumentTypeError(f"unknown model {model}")
+    return models
 
 
 def parse_bad_trit(text):
@@ -69,9 +77,14 @@ def parse_matrix_fill(text):
     return (int(layer), matrix, int(trit))
 
 
-def parse_pairs(items, key_type=str):
+def parse_pairs(items, key_type=str, job=None):
+    """KEY=VALUE items. An item written JOB:KEY=VALUE applies to that job alone."""
     pairs = {}
     for item in items or []:
+        if ":" in item:
+            index, item = item.split(":", 1)
+            if job is None or int(index) != job:
+                continue
         key, value = item.split("=")
         pairs[key_type(key)] = int(value, 0)
     return pairs
@@ -105,8 +118,10 @@ def make_parser():
     parser.add_argument("--skew", type=lambda v: int(v, 0), default=0x70)
     parser.add_argument("--build", choices=("full", "cut"), default="full")
     parser.add_argument("--bad-trit", type=parse_bad_trit, help="layer,matrix,row,column")
-    parser.add_argument("--bad-token", action="append", help="index=value, repeatable")
-    parser.add_argument("--override", action="append", help="descriptor field=value, repeatable")
+    parser.add_argument("--bad-token", action="append",
+                        help="index=value, repeatable, or JOB:index=value for one job")
+    parser.add_argument("--override", action="append",
+                        help="descriptor field=value, repeatable, or JOB:field=value for one job")
     parser.add_argument("--unused-bits", type=lambda v: int(v, 0), default=0)
     parser.add_argument("--container-junk", action="store_true")
     parser.add_argument("--embed-row", type=parse_embed_row, action="append", default=[],
@@ -119,10 +134,15 @@ def make_parser():
     parser.add_argument("--trace", type=parse_ints, default=[], help="invocations to trace")
     parser.add_argument("--axi-error", choices=("slverr", "decerr"),
                         help="bus error that ends job 0")
-    parser.add_argument("--axi-error-on", choices=("weight", "write", "token", "status"),
+    parser.add_argument("--axi-error-on",
+                        choices=("weight", "write", "token", "status", "tables", "tokens",
+                                 "kv-write", "kv-read", "save", "restore"),
                         default="weight",
                         help="first trit page of the image, a logits row write, a token write "
-                             "or the status write of a job that otherwise ends OK")
+                             "or the status write of a job that otherwise ends OK. With two rings "
+                             "or layer switching also the first EXP page (tables), the first "
+                             "line of the prompt (tokens), of the K/V buffer (kv-write, kv-read) "
+                             "or of the save area (save, restore)")
     parser.add_argument("--axi-error-at", type=int, default=1,
                         help="logits row (scoring), or generation step, of a write error")
     parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")
@@ -145,6 +165,57 @@ def make_parser():
     parser.add_argument("--chain", action="store_true",
                         help="each job after the first reads the whole sequence of the one "
                              "before it and writes its logits over those of job 0")
+
+    # second ring
+    session = parser.add_argument_group(
+        "two sessions", "Ring 1 gets jobs of its own with --ring1-jobs. Each ring's jobs have "
+        "their own buffers, and each job is checked against the model running it alone.")
+    session.add_argument("--ring1-jobs", type=int, default=0, help="descriptors on ring 1")
+    session.add_argument("--ring1-mode", type=parse_modes, default=["greedy"],
+                         help="modes of the ring 1 jobs, as --mode")
+    session.add_argument("--ring1-prompt", type=parse_ints, help="token IDs of ring 1 prompts")
+    session.add_argument("--ring1-prompt-length", type=int, default=8)
+    session.add_argument("--ring1-gen", type=int, default=4, help="N of the ring 1 jobs")
+    session.add_argument("--ring1-context", type=parse_ints, help="C of the ring 1 jobs, as --context")
+    session.add_argument("--ring1-kv", action="store_true", help="set KV_EN on ring 1")
+    session.add_argument("--ring1-words", action="append", help="random word sources, as --words")
+    session.add_argument("--ring1-seed", type=int,
+                         help="seed of the ring 1 prompts, and of its own model, --seed by default")
+    session.add_argument("--ring1-bad-token", action="append", help="index=value, as --bad-token")
+    session.add_argument("--ring1-override", action="append", help="field=value, as --override")
+    session.add_argument("--ring1-model", type=parse_models,
+                         help="shared (ring 0's image) or own (a model image of ring 1's own), "
+                              "or a comma separated list giving ring 1 job i the i-th. Own by "
+                              "default with --ring1-shape or --ring1-bad-trit, shared otherwise")
+    session.add_argument("--ring1-shape", type=parse_shape,
+                         help="shape of ring 1's own model, which then differs from ring 0's")
+    session.add_argument("--ring1-bad-trit", type=parse_bad_trit,
+                         help="code 3 in ring 1's own model, layer,matrix,row,column")
+    session.add_argument("--ring1-base", type=lambda v: int(v, 0), default=RING1_BASE)
+    session.add_argument("--ring1-size", type=int)
+    session.add_argument("--layer-switch", type=parse_ints, default=[0, 1],
+                         help="LAYER_SWITCH of ring 0 and ring 1, 0,1 by default")
+    session.add_argument("--reserved0", choices=("spare", "junk", "unmapped"), default="spare",
+                         help="bytes 40-47 of ring 0 jobs without layer switching: the "
+                              "--unused-bits pattern, random junk, or a SAVE pointing at "
+                              "unmapped memory that answers DECERR")
+    session.add_argument("--ring1-doorbell", type=int, default=0,
+                         help="cycles from ring 0's doorbell to ring 1's, 0 for the next APB "
+                              "access and negative for ring 1 first")
+    session.add_argument("--ring1-doorbell-on", metavar="[rN.]EVENT[:COUNT][:DELAY]",
+                         help="write ring 1's doorbell after a bus event of the first job of "
+                              "ring 0, or of ring N with rN. The events are those of --abort-on "
+                              "and save, restore, tables (the COUNT-th table load), tokens and "
+                              "token-write")
+    session.add_argument("--axi-error-ring", type=int, choices=(0, 1), default=0,
+                         help="ring whose first job takes --axi-error")
+    session.add_argument("--axi-error-skip", type=int, default=0,
+                         help="bursts on the error line that pass before the error, so that a "
+                              "table reload or a later restore takes it")
+    session.add_argument("--abort-ring", choices=("0", "1", "both"), default="0",
+                         help="ring whose first job --abort-after or --abort-on aborts, both in "
+                              "one write pair. --abort-after then counts from the last doorbell, "
+                              "and --abort-on takes the events of --ring1-doorbell-on")
     return parser
 
 
@@ -155,11 +226,32 @@ def main():
                for text in args.words or ["xorshift"]]
 
     contexts = args.context or [None]
+    contexts1 = args.ring1_context or [None]
+    sources1 = [text if text in ("xorshift", "zero", "ones", "boundary") else parse_ints(text)
+                for text in args.ring1_words or ["xorshift"]]
+    ring1_jobs = [JobSpec(mode=args.ring1_mode[index % len(args.ring1_mode)],
+                          prompt=args.ring1_prompt, prompt_length=args.ring1_prompt_length,
+                          N=args.ring1_gen, C=contexts1[index % len(contexts1)],
+                          kv_en=args.ring1_kv, words=sources1[index % len(sources1)],
+                          prompt_index=100 + index,
+                          bad_tokens=parse_pairs(args.ring1_bad_token, int, index),
+                          overrides=parse_pairs(args.ring1_override, job=index))
+                  for index in range(args.ring1_jobs)]
+    ring1_seed = args.seed if args.ring1_seed is None else args.ring1_seed
+    models1 = args.ring1_model
+    if models1 is None:
+        own = args.ring1_shape is not None or args.ring1_bad_trit is not None
+        models1 = ["own" if own else "shared"]
+    ring1_image = ImageOptions(seed=ring1_seed + 1000, profile=args.profile,
+                               bad_trit=args.ring1_bad_trit, container_junk=args.container_junk)
+    if len(args.layer_switch) != 2 or any(bit not in (0, 1) for bit in args.layer_switch):
+        sys.exit("--layer-switch takes two bits, ring 0 and ring 1")
     jobs = [JobSpec(mode=args.mode[index % len(args.mode)], prompt=args.prompt,
                     prompt_length=args.prompt_length, N=args.gen,
                     C=contexts[index % len(contexts)], kv_en=args.kv,
                     words=sources[index % len(sources)], prompt_index=index,
-                    bad_tokens=parse_pairs(args.bad_token, int), overrides=parse_pairs(args.override))
+                    bad_tokens=parse_pairs(args.bad_token, int, index),
+                    overrides=parse_pairs(args.override, job=index))
             for index in range(args.jobs)]
     case = CaseSpec(
         name=args.name, shape=args.shape, jobs=jobs,
@@ -176,15 +268,21 @@ def main():
         abort_wait=args.abort_wait, abort_meets_end=args.abort_meets_end,
         image_at_edge=args.image_at_edge,
         ring_base=args.ring_base, data_base=args.data_base, skip_slots=args.skip_slots,
-        chain=args.chain)
+        chain=args.chain, ring1_jobs=ring1_jobs, ring1_image=ring1_image,
+        ring1_models=tuple(models1),
+        ring1_shape=args.ring1_shape, ring1_seed=ring1_seed, ring1_base=args.ring1_base,
+        ring1_size=args.ring1_size, layer_switch=tuple(bool(bit) for bit in args.layer_switch),
+        reserved0=args.reserved0, ring1_doorbell=args.ring1_doorbell,
+        ring1_doorbell_on=args.ring1_doorbell_on, fault_ring=args.axi_error_ring,
+        axi_error_skip=args.axi_error_skip, abort_ring=args.abort_ring)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()
     placed = build_case(case, out)
     for job in placed:
         status = job.result.status
-        print(f"slot {job.slot} {job.spec.mode}: code {status.code} generated {status.generated} "
-              f"scored {status.scored} detail {status.detail:#x}")
+        print(f"ring {job.ring} slot {job.slot} {job.spec.mode}: code {status.code} "
+              f"generated {status.generated} scored {status.scored} detail {status.detail:#x}")
     print(f"{out} written in {time.time() - start:.1f} s")
 
 

@@ -65,6 +65,7 @@ module tb_axi_mem
     bit on_read;
     bit by_beat;
     int remaining;
+    int skip;
   } fault_t;
 
   typedef struct {
@@ -164,9 +165,11 @@ module tb_axi_mem
       fault.on_read = words[3] == "R" || words[3] == "RBEAT";
       fault.by_beat = words[3] == "RBEAT";
       fault.remaining = words.size() > 4 ? int'(decimal_value(words[4])) : -1;
+      fault.skip = words.size() > 5 ? int'(decimal_value(words[5])) : 0;
       faults.push_back(fault);
-      $display("[axi_mem] %s on %s bursts touching %08h..%08h%s", words[0], words[3], fault.first,
-               fault.last, words.size() > 4 ? $sformatf(", first %0d only", fault.remaining) : "");
+      $display("[axi_mem] %s on %s bursts touching %08h..%08h%s%s", words[0], words[3], fault.first,
+               fault.last, words.size() > 4 ? $sformatf(", first %0d only", fault.remaining) : "",
+               fault.skip != 0 ? $sformatf(" after %0d clean ones", fault.skip) : "");
     end
     $fclose(fd);
     return faults.size();
@@ -209,6 +212,7 @@ module tb_axi_mem
 
   // Every fault range is inclusive at both ends. A counted fault expires after
   // answering that many bursts, so a later job can read the same bytes cleanly.
+  // A fault with a skip count first lets that many bursts through with OKAY.
   // An RBEAT fault answers only the beats inside its range, the others of the
   // burst get OKAY.
   function automatic logic [1:0] burst_resp(logic [31:0] address, int unsigned beats, bit on_read,
@@ -221,6 +225,10 @@ module tb_axi_mem
     foreach (faults[i]) begin
       if (faults[i].on_read != on_read || faults[i].remaining == 0) continue;
       if (last < longint'(faults[i].first) || first > longint'(faults[i].last)) continue;
+      if (faults[i].skip > 0) begin
+        faults[i].skip--;
+        continue;
+      end
       if (faults[i].remaining > 0) faults[i].remaining--;
       fault_hits++;
       if (faults[i].by_beat) begin

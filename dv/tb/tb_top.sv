@@ -31,6 +31,10 @@ module tb_top
   localparam logic [11:0] REG_ERR_DETAIL = 12'h02C;
   localparam logic [11:0] REG_ERR_SLOT = 12'h030;
   localparam logic [11:0] REG_COUNTERS = 12'h040;
+  localparam logic [11:0] REG_CTRL1 = 12'h088;
+  localparam logic [11:0] REG_STATUS1 = 12'h08C;
+  localparam logic [11:0] REG_RING1_BASE = 12'h090;
+  localparam logic [11:0] REG_RING1_SIZE = 12'h094;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [7:0] CODE_OK = 8'd1;
   localparam logic [7:0] CODE_ABORTED = 8'd7;
@@ -255,6 +259,8 @@ module tb_top
   int outcome_code = -1;
   logic [31:0] ring_base = '0;
   logic [15:0] ring_size = '0;
+  logic [31:0] ring1_base = '0;
+  logic [15:0] ring1_size = '0;
   string first_access = "";
   logic [2:0] pprot_value = '0;
   logic [31:0] aw_watch = '0;
@@ -262,6 +268,9 @@ module tb_top
   longint unsigned aw_watch_cycle = 0;
   int unsigned min_reads_open = 0;
   bit counter_check = 1'b0;
+  bit busy_check = 1'b0;
+  longint access_cycle = 0;
+  longint abort_access[2] = '{-1, -1};
   longint busy_low = -1;
   longint busy_high = -1;
 
@@ -297,6 +306,9 @@ module tb_top
       if (hex_value(words[1]) == 128'(REG_RING_BASE))
         ring_base = 32'(hex_value(words[2])) & 32'hFFFF_FFC0;
       if (hex_value(words[1]) == 128'(REG_RING_SIZE)) ring_size = 16'(hex_value(words[2]));
+      if (hex_value(words[1]) == 128'(REG_RING1_BASE))
+        ring1_base = 32'(hex_value(words[2])) & 32'hFFFF_FFC0;
+      if (hex_value(words[1]) == 128'(REG_RING1_SIZE)) ring1_size = 16'(hex_value(words[2]));
     end
   endfunction
 
@@ -359,6 +371,7 @@ module tb_top
     read_data = prdata;
     error = pslverr;
     ok = 1'b1;
+    access_cycle = longint'(cycle);
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -462,6 +475,7 @@ module tb_top
 
     // the next program line starts in the first cycle after reset
     rst_n = 1'b1;
+    abort_access = '{-1, -1};
     psel = 1'b0;
     penable = 1'b0;
     read_mark = memory.bytes_read;
@@ -479,6 +493,7 @@ module tb_top
 
   bit burst_watch = 1'b0;
   bit burst_watch_read = 1'b0;
+  bit burst_watch_touch = 1'b0;
   logic [31:0] burst_watch_first = '0;
   logic [31:0] burst_watch_last = '0;
   int unsigned burst_watch_hits = 0;
@@ -491,6 +506,7 @@ module tb_top
 
   always @(posedge clk) begin
     logic [31:0] address;
+    logic [31:0] last;
     bit taken;
     if (rst_n) begin
       if ((arvalid && arready) || (awvalid && awready) || (rvalid && rready) ||
@@ -514,7 +530,10 @@ module tb_top
       end
       taken   = burst_watch_read ? arvalid && arready : awvalid && awready;
       address = burst_watch_read ? araddr : awaddr;
-      if (burst_watch && taken && address >= burst_watch_first && address <= burst_watch_last) begin
+      last    = address + 32'(16 * (int'(burst_watch_read ? arlen : awlen) + 1) - 1);
+      if (burst_watch && taken && (burst_watch_touch ? address <= burst_watch_last &&
+          last >= burst_watch_first : address >= burst_watch_first &&
+          address <= burst_watch_last)) begin
         burst_watch_hits++;
         burst_watch_address = address;
       end
@@ -524,6 +543,48 @@ module tb_top
   function automatic bit descriptor_address(logic [31:0] address);
     longint offset = longint'(address) - longint'(ring_base);
     return offset >= 0 && offset < 64 * longint'(ring_size) && offset % 64 < 48;
+  endfunction
+
+  // Slots of both rings. A job is known by its key, ring << 16 | slot.
+
+  function automatic logic [31:0] ring_base_of(int ring);
+    return ring == 0 ? ring_base : ring1_base;
+  endfunction
+
+  function automatic int slot_of(int ring, logic [31:0] address, output int offset);
+    longint distance = longint'(address) - longint'(ring_base_of(ring));
+    longint slots = ring == 0 ? longint'(ring_size) : longint'(ring1_size);
+    offset = -1;
+    if (distance < 0 || distance >= 64 * slots) return -1;
+    offset = int'(distance % 64);
+    return int'(distance / 64);
+  endfunction
+
+  function automatic int status_key(logic [31:0] address);
+    int offset;
+    int slot;
+    for (int ring = 0; ring < 2; ring++) begin
+      slot = slot_of(ring, address, offset);
+      if (slot >= 0 && offset == 48) return ring << 16 | slot;
+    end
+    return -1;
+  endfunction
+
+  function automatic int descriptor_ring(logic [31:0] address);
+    int offset;
+    for (int ring = 0; ring < 2; ring++) begin
+      if (slot_of(ring, address, offset) >= 0 && offset < 48) return ring;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] status_address(int key);
+    return ring_base_of(key >> 16) + 32'(64 * (key & 'hFFFF) + 48);
+  endfunction
+
+  function automatic string key_name(int key);
+    return (key >> 16) == 0 ? $sformatf("slot %0d", key & 'hFFFF) :
+        $sformatf("ring 1 slot %0d", key & 'hFFFF);
   endfunction
 
   // IRQ_STATUS and error log clears against the completion
@@ -630,10 +691,14 @@ module tb_top
           if (address[11:0] == REG_RING_TAIL) doorbell_cycle = cycle;
           if (address[11:0] == REG_RING_BASE) ring_base = {data[31:6], 6'h0};
           if (address[11:0] == REG_RING_SIZE) ring_size = data[15:0];
+          if (address[11:0] == REG_RING1_BASE) ring1_base = {data[31:6], 6'h0};
+          if (address[11:0] == REG_RING1_SIZE) ring1_size = data[15:0];
           if (address[11:0] == REG_CTRL && data[2]) begin
             read_mark  = memory.bytes_read;
             write_mark = memory.bytes_written;
           end
+          if (address[11:0] == REG_CTRL && data[1]) abort_access[0] = access_cycle;
+          if (address[11:0] == REG_CTRL1 && data[1]) abort_access[1] = access_cycle;
         end
       end
 
@@ -703,24 +768,74 @@ module tb_top
         $display("METRIC outcome_code=%0d", outcome_code);
       end
 
+      // WAIT_IDLE limit [status...]: STATUS, or each status register given,
+      // with BUSY and PENDING at 0
       "WAIT_IDLE": begin
+        logic [11:0] status_registers[$];
+        for (int i = 2; i < fields; i++) status_registers.push_back(12'(hex_value(words[i])));
+        if (status_registers.size() == 0) status_registers.push_back(REG_STATUS);
         start = cycle;
-        forever begin
-          apb_read(REG_STATUS, value, done);
-          if (!done) begin
-            ok = 1'b0;
-            return;
+        foreach (status_registers[i]) begin
+          forever begin
+            apb_read(status_registers[i], value, done);
+            if (!done) begin
+              ok = 1'b0;
+              return;
+            end
+            if (value[1:0] == 2'b00) break;
+            if (cycle - start > limit) begin
+              fail($sformatf(
+                   "%s: %03h still %08h after %0d cycles", where, status_registers[i], value, limit
+                   ));
+              dump_registers();
+              ok = 1'b0;
+              return;
+            end
+            wait_cycles(8);
+            if (abort_program) return;
           end
-          if (value[1:0] == 2'b00) break;
-          if (cycle - start > limit) begin
-            fail($sformatf("%s: STATUS still %08h after %0d cycles", where, value, limit));
-            dump_registers();
-            ok = 1'b0;
-            return;
-          end
-          wait_cycles(8);
-          if (abort_program) return;
         end
+      end
+
+      // WAIT_ABORT limit: every ring written ABORT since the last WAIT_ABORT
+      // reads BUSY 0 at the latest limit cycles after the access cycle of its
+      // ABORT. Its STATUS is read back to back until then.
+      "WAIT_ABORT": begin
+        bit rings_left[2];
+        for (int ring = 0; ring < 2; ring++) rings_left[ring] = abort_access[ring] >= 0;
+        if (!rings_left[0] && !rings_left[1]) begin
+          fail($sformatf("%s: no ABORT written before it", where));
+          ok = 1'b0;
+          return;
+        end
+        while (rings_left[0] || rings_left[1]) begin
+          for (int ring = 0; ring < 2; ring++) begin
+            if (!rings_left[ring]) continue;
+            apb_read(ring == 0 ? REG_STATUS : REG_STATUS1, value, done);
+            if (!done) begin
+              ok = 1'b0;
+              return;
+            end
+            if (!value[0]) begin
+              rings_left[ring] = 1'b0;
+              $display("[tb] cycle %0d: ring %0d written ABORT in cycle %0d reads BUSY 0",
+                       access_cycle, ring, abort_access[ring]);
+              $display("METRIC abort_ring%0d_cycles=%0d", ring, access_cycle - abort_access[ring]);
+            end else if (access_cycle >= abort_access[ring] + longint'(limit)) begin
+              fail($sformatf(
+                   "%s: ring %0d BUSY still 1 in cycle %0d, %0d cycles after its ABORT",
+                   where,
+                   ring,
+                   access_cycle,
+                   access_cycle - abort_access[ring]
+                   ));
+              dump_registers();
+              ok = 1'b0;
+              return;
+            end
+          end
+        end
+        abort_access = '{-1, -1};
       end
 
       "RNZ", "RNE": begin
@@ -798,13 +913,15 @@ module tb_top
         end
       end
 
-      // WAIT_BURST AR|AW first last count limit
-      "WAIT_BURST": begin
+      // WAIT_BURST AR|AW first last count limit counts bursts that start in
+      // the range, WAIT_TOUCH bursts that touch it
+      "WAIT_BURST", "WAIT_TOUCH": begin
         if (fields != 6 || (words[1] != "AR" && words[1] != "AW")) begin
-          fail($sformatf("%s: expected WAIT_BURST AR|AW first last count limit", where));
+          fail($sformatf("%s: expected %s AR|AW first last count limit", where, command));
           ok = 1'b0;
           return;
         end
+        burst_watch_touch = command == "WAIT_TOUCH";
         burst_watch_read = words[1] == "AR";
         burst_watch_first = 32'(hex_value(words[2]));
         burst_watch_last = 32'(hex_value(words[3]));
@@ -969,6 +1086,7 @@ module tb_top
     penable = 1'b0;
     repeat (hold) @(negedge clk);
     rst_n = 1'b1;
+    abort_access = '{-1, -1};
     read_mark = memory.bytes_read;
     write_mark = memory.bytes_written;
     if (first_access != "") begin
@@ -995,8 +1113,8 @@ module tb_top
 
   // result compare
 
-  function automatic int descriptor_word(int slot, int word);
-    logic [127:0] line = memory.peek(ring_base + 64 * slot + 16 * (word / 4));
+  function automatic int descriptor_word(int ring, int slot, int word);
+    logic [127:0] line = memory.peek(ring_base_of(ring) + 64 * slot + 16 * (word / 4));
     return line[32*(word%4)+:32];
   endfunction
 
@@ -1004,38 +1122,42 @@ module tb_top
   // word of the token sequence gives its first token index instead.
   function automatic string locate(logic [31:0] address, output longint token);
     token = -1;
-    for (int slot = 0; slot < int'(ring_size) && slot < 4096; slot++) begin
-      int mode = descriptor_word(slot, 0) & 'hFF;
-      int vocabulary = descriptor_word(slot, 2) & 'hFFFF;
-      int prompt = descriptor_word(slot, 4) & 'hFFFF;
-      int count = (descriptor_word(slot, 4) >> 16) & 'hFFFF;
-      logic [31:0] tokens = descriptor_word(slot, 6);
-      logic [31:0] logits = descriptor_word(slot, 7);
-      longint rows = mode == 2 ? longint'(prompt) - 1 : longint'(count);
-      longint offset;
+    for (int ring = 0; ring < 2; ring++) begin
+      int slots = ring == 0 ? int'(ring_size) : int'(ring1_size);
+      for (int slot = 0; slot < slots && slot < 4096; slot++) begin
+        int mode = descriptor_word(ring, slot, 0) & 'hFF;
+        int vocabulary = descriptor_word(ring, slot, 2) & 'hFFFF;
+        int prompt = descriptor_word(ring, slot, 4) & 'hFFFF;
+        int count = (descriptor_word(ring, slot, 4) >> 16) & 'hFFFF;
+        logic [31:0] tokens = descriptor_word(ring, slot, 6);
+        logic [31:0] logits = descriptor_word(ring, slot, 7);
+        longint rows = mode == 2 ? longint'(prompt) - 1 : longint'(count);
+        longint offset;
+        string name = key_name(ring << 16 | slot);
 
-      offset = longint'(address) - longint'(ring_base + 64 * slot);
-      if (offset >= 0 && offset < 64)
-        return offset < 48 ? $sformatf(
-            "slot %0d descriptor byte %0d", slot, offset
-        ) : $sformatf(
-            "slot %0d status word %0d", slot, (offset - 48) / 4
-        );
-      if (vocabulary == 0) continue;
+        offset = longint'(address) - longint'(ring_base_of(ring) + 64 * slot);
+        if (offset >= 0 && offset < 64)
+          return offset < 48 ? $sformatf(
+              "%s descriptor byte %0d", name, offset
+          ) : $sformatf(
+              "%s status word %0d", name, (offset - 48) / 4
+          );
+        if (vocabulary == 0) continue;
 
-      offset = longint'(address) - longint'(logits);
-      if (offset >= 0 && offset < 4 * vocabulary * rows)
-        return $sformatf(
-            "slot %0d logit row %0d index %0d",
-            slot,
-            offset / (4 * vocabulary),
-            (offset % (4 * vocabulary)) / 4
-        );
+        offset = longint'(address) - longint'(logits);
+        if (offset >= 0 && offset < 4 * vocabulary * rows)
+          return $sformatf(
+              "%s logit row %0d index %0d",
+              name,
+              offset / (4 * vocabulary),
+              (offset % (4 * vocabulary)) / 4
+          );
 
-      offset = longint'(address) - longint'(tokens);
-      if (offset >= 0 && offset < 2 * (longint'(prompt) + count + 8)) begin
-        token = offset / 2;
-        return $sformatf("slot %0d token", slot);
+        offset = longint'(address) - longint'(tokens);
+        if (offset >= 0 && offset < 2 * (longint'(prompt) + count + 8)) begin
+          token = offset / 2;
+          return $sformatf("%s token", name);
+        end
       end
     end
     return "";
@@ -1121,6 +1243,24 @@ module tb_top
     int generated_high;
     int scored_low;
     int scored_high;
+    int ring;
+    int key;
+    bit layer_switch;
+    logic [31:0] save;
+    longint save_bytes;
+    logic [31:0] rand_words;
+    longint rand_bytes;
+    logic [31:0] image;
+    longint image_bytes;
+    longint trit_offset;
+    longint layer_bytes;
+    int layers;
+    longint embed_offset;
+    longint embed_bytes;
+    int context_tokens;
+    longint norm_offset;
+    longint norm_bytes;
+    bit image_shared;
   } job_t;
 
   typedef struct {
@@ -1128,6 +1268,7 @@ module tb_top
     int unsigned beats;
     bit status;
     logic [7:0] code;
+    int owner;
   } write_burst_t;
 
   // BUSY, RING_HEAD and irq from the ports
@@ -1303,7 +1444,10 @@ module tb_top
     end
   endfunction
 
+  localparam int JOB_FIELDS = 31;
+
   job_t jobs[$];
+  bit session_fields = 1'b0;
   bit job_closed[int];
   logic [127:0] clean_lines[bit [27:0]];
   logic [127:0] start_lines[bit [27:0]];
@@ -1315,6 +1459,7 @@ module tb_top
   logic [15:0] beat_strobes[$];
   int unsigned write_beat = 0;
   longint unsigned data_writes_open = 0;
+  longint unsigned data_writes_owned[2] = '{0, 0};
   logic [15:0] answered_okay[bit [27:0]];
   logic [15:0] answered_error[bit [27:0]];
   logic [127:0] status_issued[int];
@@ -1330,9 +1475,9 @@ module tb_top
   bit kv_read_gap_void = 1'b0;
 
   // the code of a job's status block, or of the beat issued when its write failed
-  function automatic logic [31:0] job_code(int slot);
-    logic [127:0] status = memory.peek(ring_base + 64 * slot + 48);
-    if (status_failed.exists(slot) && status_failed[slot]) status = status_issued[slot];
+  function automatic logic [31:0] job_code(int key);
+    logic [127:0] status = memory.peek(status_address(key));
+    if (status_failed.exists(key) && status_failed[key]) status = status_issued[key];
     return status[31:0];
   endfunction
 
@@ -1355,7 +1500,7 @@ module tb_top
     ) > 0) begin
       split_words(text, words);
       if (words.size() == 0 || words[0][0] == "#") continue;
-      if (words[0] != "JOB" || words.size() != 15) begin
+      if (words[0] != "JOB" || (words.size() != 15 && words.size() != JOB_FIELDS)) begin
         fail($sformatf("results.txt: cannot parse '%s'", text));
         continue;
       end
@@ -1373,9 +1518,47 @@ module tb_top
       job.generated_high = int'(decimal_value(words[12]));
       job.scored_low = int'(decimal_value(words[13]));
       job.scored_high = int'(decimal_value(words[14]));
+
+      // ring, save area, random words and image, for the session checks
+      job.ring = 0;
+      job.layer_switch = 1'b0;
+      job.save_bytes = 0;
+      job.rand_bytes = 0;
+      job.image_bytes = 0;
+      job.layers = 0;
+      if (words.size() == JOB_FIELDS) begin
+        job.ring = int'(decimal_value(words[15]));
+        job.layer_switch = decimal_value(words[16]) != 0;
+        job.save = 32'(hex_value(words[17]));
+        job.save_bytes = longint'(decimal_value(words[18]));
+        job.rand_words = 32'(hex_value(words[19]));
+        job.rand_bytes = longint'(decimal_value(words[20]));
+        job.image = 32'(hex_value(words[21]));
+        job.image_bytes = longint'(decimal_value(words[22]));
+        job.trit_offset = longint'(decimal_value(words[23]));
+        job.layer_bytes = longint'(decimal_value(words[24]));
+        job.layers = int'(decimal_value(words[25]));
+        job.embed_offset = longint'(decimal_value(words[26]));
+        job.embed_bytes = longint'(decimal_value(words[27]));
+        job.context_tokens = int'(decimal_value(words[28]));
+        job.norm_offset = longint'(decimal_value(words[29]));
+        job.norm_bytes = longint'(decimal_value(words[30]));
+        session_fields = 1'b1;
+      end
+      job.key = job.ring << 16 | job.slot;
       jobs.push_back(job);
     end
     $fclose(fd);
+
+    // an image that jobs of both rings read cannot tell the sessions apart
+    foreach (jobs[i]) begin
+      jobs[i].image_shared = 1'b0;
+      foreach (jobs[j]) begin
+        if (jobs[j].ring != jobs[i].ring && jobs[j].image == jobs[i].image &&
+            jobs[i].image_bytes != 0)
+          jobs[i].image_shared = 1'b1;
+      end
+    end
 
     fd = $fopen({path, "/clean.hex"}, "r");
     if (fd == 0) begin
@@ -1408,8 +1591,8 @@ module tb_top
     return int'(offset / 64);
   endfunction
 
-  function automatic int job_of_slot(int slot);
-    foreach (jobs[i]) if (jobs[i].slot == slot) return i;
+  function automatic int job_of_key(int key);
+    foreach (jobs[i]) if (jobs[i].key == key) return i;
     return -1;
   endfunction
 
@@ -1419,19 +1602,23 @@ module tb_top
     foreach (jobs[i]) begin
       job_t  job = jobs[i];
       string what = "";
-      if (!job_closed.exists(job.slot)) continue;
+      if (!job_closed.exists(job.key)) continue;
       if (in_span(address, bytes, job.tokens, 2 * longint'(job.prompt + job.count)))
         what = "tokens";
       else if (in_span(address, bytes, job.logits, longint'(job.row_bytes) * job.rows))
         what = "logits";
       else if (in_span(address, bytes, job.kv, job.kv_bytes)) what = "K/V records";
-      else if (in_span(address, bytes, ring_base + 64 * job.slot + 48, 16)) what = "status block";
+      else if (job.layer_switch && in_span(address, bytes, job.save, job.save_bytes))
+        what = "save area";
+      else if (in_span(address, bytes, status_address(job.key), 16)) what = "status block";
       if (what != "")
         fail($sformatf(
-             "write burst at %08h to the %s of slot %0d after its status block",
+             "write burst at %08h to the %s of %s after its status block",
              address,
              what,
-             job.slot
+             key_name(
+                 job.key
+             )
              ));
     end
   endfunction
@@ -1453,7 +1640,8 @@ module tb_top
     kv_reads_checked++;
     open_bursts = {writes_open, writes_waiting};
     if (awvalid && awready)
-      open_bursts.push_back('{address: awaddr, beats: int'(awlen) + 1, status: 1'b0, code: '0});
+      open_bursts.push_back('{address: awaddr, beats: int'(awlen) + 1, status: 1'b0, code: '0,
+                            owner: -1});
     foreach (open_bursts[i]) begin
       if (!in_span(address, bytes, open_bursts[i].address, 16 * longint'(open_bursts[i].beats)))
         continue;
@@ -1501,6 +1689,358 @@ module tb_top
     end
   endfunction
 
+  // Two sessions at the ports
+
+  // A data burst belongs to the ring whose job owns the buffer it touches
+  // (tokens, random words, logits, K/V records, save area, or an image that
+  // no job of the other ring runs). Reads of a shared image belong to nobody.
+  // A session's turn ends at a boundary we can see: the token write of a
+  // step, the last logits row of a scoring window, a save group or the job's
+  // status write. A job with layer switching also ends a turn where its image
+  // reads move on to the next layer or to the final norm. Any later burst of
+  // the same session before the other's is a missed switch, provided the other
+  // ring had a job waiting TURN_MARGIN cycles before the boundary. The margin
+  // covers the descriptor checks, since a job whose checks complete around a
+  // boundary may wait for the next one.
+  localparam longint TURN_MARGIN = 200;
+  localparam int HEAD_UNIT = 1 << 20;
+  localparam int MARK_NONE = 0;
+  localparam int MARK_STEP = 1;
+  localparam int MARK_SAVE = 2;
+  localparam int MARK_END = 3;
+
+  typedef struct {
+    int owner;
+    int descriptor;
+  } session_read_t;
+
+  typedef struct {
+    logic [31:0] address;
+    int unsigned beats;
+  } session_burst_t;
+
+  session_read_t session_reads[$];
+  session_burst_t session_w[$];
+  int session_b[$];
+  int unsigned session_w_beat = 0;
+  int session_open[2] = '{0, 0};
+  longint waiting_since[2] = '{-1, -1};
+  int active_job[2] = '{-1, -1};
+  int turn_owner = -1;
+  bit turn_closed = 1'b0;
+  int turn_marker = MARK_NONE;
+  longint turn_close_cycle = 0;
+  int turn_units = 0;
+  int turn_layer = -1;
+  int session_reports = 0;
+  longint unsigned session_bursts[2] = '{0, 0};
+  int unsigned session_turns = 0;
+
+  function automatic void session_fail(string reason);
+    if (session_reports >= 8) return;
+    session_reports++;
+    fail(reason);
+  endfunction
+
+  function automatic void session_reset();
+    session_reads.delete();
+    session_w.delete();
+    session_b.delete();
+    session_w_beat = 0;
+    session_open = '{0, 0};
+    waiting_since = '{-1, -1};
+    active_job = '{-1, -1};
+    turn_owner = -1;
+    turn_closed = 1'b0;
+    turn_units = 0;
+    turn_layer = -1;
+  endfunction
+
+  function automatic bit contains(longint first, longint last, logic [31:0] start, longint length);
+    return length > 0 && first >= longint'(start) && last < longint'(start) + length;
+  endfunction
+
+  // job whose session-unique buffers the burst touches, or -1
+  function automatic int burst_job(logic [31:0] address, int unsigned beats);
+    longint bytes = 16 * longint'(beats);
+    bit hit;
+    if (!session_fields) return -1;
+    foreach (jobs[i]) begin
+      job_t job = jobs[i];
+      hit = in_span(address, bytes, job.tokens, 2 * longint'(job.prompt + job.count));
+      hit |= in_span(address, bytes, job.logits, longint'(job.row_bytes) * job.rows);
+      hit |= in_span(address, bytes, job.kv, job.kv_bytes);
+      hit |= in_span(address, bytes, job.rand_words, job.rand_bytes);
+      hit |= job.layer_switch && in_span(address, bytes, job.save, job.save_bytes);
+      hit |= !job.image_shared && in_span(address, bytes, job.image, job.image_bytes);
+      if (hit) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int burst_owner(logic [31:0] address, int unsigned beats);
+    int index = burst_job(address, beats);
+    return index < 0 ? -1 : jobs[index].ring;
+  endfunction
+
+  // Strobed bytes of a write beat lie in generated tokens, logits rows, K/V
+  // records, the save area of a job that switches by layer, or a status block.
+  function automatic void check_write_place(logic [31:0] line, logic [15:0] strobe);
+    int low = -1;
+    int high = -1;
+    longint first;
+    longint last;
+    bit allowed;
+    if (!session_fields || strobe == 0 || status_key(line) >= 0) return;
+    for (int i = 0; i < 16; i++) begin
+      if (!strobe[i]) continue;
+      if (low < 0) low = i;
+      high = i;
+    end
+    first = longint'(line) + low;
+    last  = longint'(line) + high;
+    foreach (jobs[i]) begin
+      job_t job = jobs[i];
+      allowed = contains(first, last, job.tokens + 32'(2 * job.prompt), 2 * longint'(job.count));
+      allowed |= contains(first, last, job.logits, longint'(job.row_bytes) * job.rows);
+      allowed |= contains(first, last, job.kv, job.kv_bytes);
+      allowed |= job.layer_switch && contains(first, last, job.save, job.save_bytes);
+      if (allowed) return;
+    end
+    session_fail($sformatf(
+                 "write beat at %08h with strobes %04h lands outside every job's buffers and status block",
+                 line,
+                 strobe
+                 ));
+  endfunction
+
+  // a job without layer switching never touches the span at its SAVE field
+  function automatic void check_save_field(logic [31:0] address, int unsigned beats, string what);
+    foreach (jobs[i]) begin
+      if (jobs[i].layer_switch || !in_span(
+              address, 16 * longint'(beats), jobs[i].save, jobs[i].save_bytes
+          ))
+        continue;
+      session_fail($sformatf(
+                   "%s burst at %08h touches the SAVE span %08h of %s, whose layer switching is off",
+                   what,
+                   address,
+                   jobs[i].save,
+                   key_name(
+                       jobs[i].key
+                   )
+                   ));
+    end
+  endfunction
+
+  // Layer whose trits or norm weights an image read lies in, or the final
+  // norm that starts the head rows. Sections start off a line, so a burst on
+  // a line that two layers share belongs to neither.
+  function automatic int image_unit(int index, logic [31:0] address, int unsigned beats);
+    job_t   job = jobs[index];
+    longint first = longint'(address) - longint'(job.image);
+    longint last = first + 16 * longint'(beats) - 1;
+    longint pair = 2 * job.norm_bytes;
+    if (job.layer_bytes > 0 && first >= job.trit_offset &&
+        last < job.trit_offset + job.layer_bytes * job.layers &&
+        (first - job.trit_offset) / job.layer_bytes == (last - job.trit_offset) / job.layer_bytes)
+      return int'((first - job.trit_offset) / job.layer_bytes);
+    if (pair > 0 && first >= job.norm_offset && last < job.norm_offset + pair * job.layers &&
+        (first - job.norm_offset) / pair == (last - job.norm_offset) / pair)
+      return int'((first - job.norm_offset) / pair);
+    if (pair > 0 && first >= job.norm_offset + pair * job.layers &&
+        last < job.norm_offset + pair * job.layers + job.norm_bytes)
+      return HEAD_UNIT;
+    return -1;
+  endfunction
+
+  // A write that ends a turn: the token of a step, a save group, or the
+  // burst that touches the last line of a scoring window.
+  function automatic int write_marker(int index, logic [31:0] address, int unsigned beats);
+    job_t   job = jobs[index];
+    longint last = longint'(address) + 16 * longint'(beats) - 1;
+    longint row;
+    longint row_end;
+    if (job.layer_switch && in_span(address, 16 * longint'(beats), job.save, job.save_bytes))
+      return MARK_SAVE;
+    if (job.mode != 2 && in_span(
+            address, 16 * longint'(beats), job.tokens + 32'(2 * job.prompt), 2 * longint'(job.count)
+        ))
+      return MARK_STEP;
+    if (job.mode != 2 || job.row_bytes == 0 || job.context_tokens < 2 || !in_span(
+            address, 16 * longint'(beats), job.logits, longint'(job.row_bytes) * job.rows
+        ))
+      return MARK_NONE;
+    row = (last - longint'(job.logits)) / job.row_bytes;
+    row_end = longint'(job.logits) + job.row_bytes * (row + 1);
+    if (last < row_end - 16) return MARK_NONE;
+    if (row + 1 == longint'(job.prompt) - 1 ||
+        (row + 1 >= job.context_tokens && (row + 1 - job.context_tokens) % (job.context_tokens / 2) == 0))
+      return MARK_STEP;
+    return MARK_NONE;
+  endfunction
+
+  function automatic bit other_waiting(int ring, longint boundary);
+    return waiting_since[1-ring] >= 0 && waiting_since[1-ring] + TURN_MARGIN <= boundary;
+  endfunction
+
+  // a data burst of a ring: one session open at a time, then the turn
+  function automatic void session_claim(int ring, logic [31:0] address, string what, int marker);
+    longint c = longint'(cycle);
+    session_bursts[ring]++;
+    if (session_open[1-ring] != 0)
+      session_fail($sformatf(
+                   "%s burst of ring %0d at %08h while ring %0d has %0d data bursts open",
+                   what,
+                   ring,
+                   address,
+                   1 - ring,
+                   session_open[1-ring]
+                   ));
+    session_open[ring]++;
+
+    if (turn_owner != ring) begin
+      turn_owner  = ring;
+      turn_closed = 1'b0;
+      turn_units  = 0;
+      turn_layer  = -1;
+      session_turns++;
+    end else if (turn_closed && !(marker == MARK_SAVE && turn_marker == MARK_SAVE)) begin
+      if (other_waiting(ring, turn_close_cycle))
+        session_fail($sformatf(
+                     "ring %0d goes on with a %s burst at %08h past its boundary in cycle %0d, while ring %0d has had a job waiting since cycle %0d",
+                     ring,
+                     what,
+                     address,
+                     turn_close_cycle,
+                     1 - ring,
+                     waiting_since[1-ring]
+                     ));
+      turn_closed = 1'b0;
+      turn_units  = 0;
+      turn_layer  = -1;
+    end
+    if (marker != MARK_NONE) begin
+      turn_closed = 1'b1;
+      turn_marker = marker;
+      turn_close_cycle = c;
+    end
+  endfunction
+
+  // A job with layer switching gets one layer, or the head rows, per turn
+  // while the other ring waits. A layer starts with its first norm or trit
+  // read, the head rows with the final norm.
+  function automatic void session_unit(int ring, int unit, logic [31:0] address);
+    int index = active_job[ring];
+    longint c = longint'(cycle);
+    if (index < 0 || unit < 0 || !jobs[index].layer_switch || unit == turn_layer) return;
+    turn_units++;
+    turn_layer = unit;
+    if (turn_units >= 2 && other_waiting(ring, c))
+      session_fail($sformatf(
+                   "ring %0d reads %s at %08h, a second layer in one turn, while ring %0d has had a job waiting since cycle %0d",
+                   ring,
+                   unit == HEAD_UNIT ? "the final norm" : $sformatf(
+                       "layer %0d", unit
+                   ),
+                   address,
+                   1 - ring,
+                   waiting_since[1-ring]
+                   ));
+  endfunction
+
+  always @(posedge clk) begin
+    session_read_t read;
+    int owner;
+    int ring;
+    int key;
+    int index;
+    int slot;
+    int offset;
+    logic [31:0] line;
+    longint c;
+
+    c = longint'(cycle);
+    if (!rst_n) begin
+      session_reset();
+    end else if (session_fields) begin
+
+      // responses first, so that a burst taken with the other ring's last
+      // response counts as after it
+      if (rvalid && rready && rlast && session_reads.size() != 0) begin
+        read = session_reads.pop_front();
+        if (read.owner >= 0) session_open[read.owner]--;
+        if (read.descriptor >= 0 && waiting_since[read.descriptor] < 0)
+          waiting_since[read.descriptor] = c;
+      end
+      if (bvalid && bready && session_b.size() != 0) begin
+        owner = session_b.pop_front();
+        if (owner >= 0) session_open[owner]--;
+      end
+
+      if (arvalid && arready) begin
+        check_save_field(araddr, int'(arlen) + 1, "read");
+        read.descriptor = descriptor_ring(araddr);
+        read.owner = -1;
+        if (read.descriptor >= 0) begin
+          slot = slot_of(read.descriptor, araddr, offset);
+          active_job[read.descriptor] = job_of_key(read.descriptor << 16 | slot);
+        end else begin
+          index = burst_job(araddr, int'(arlen) + 1);
+          if (index >= 0) begin
+            read.owner = jobs[index].ring;
+            session_claim(read.owner, araddr, "read", MARK_NONE);
+            if (active_job[read.owner] >= 0)
+              session_unit(read.owner, image_unit(active_job[read.owner], araddr, int'(arlen) + 1),
+                           araddr);
+          end else if (turn_owner >= 0 && !turn_closed && active_job[turn_owner] >= 0) begin
+            session_unit(turn_owner, image_unit(active_job[turn_owner], araddr, int'(arlen) + 1),
+                         araddr);
+          end
+        end
+        session_reads.push_back(read);
+      end
+
+      if (awvalid && awready) begin
+        check_save_field(awaddr, int'(awlen) + 1, "write");
+        key   = status_key(awaddr);
+        owner = -1;
+        if (key >= 0) begin
+          ring = key >> 16;
+          waiting_since[ring] = -1;
+          if (turn_owner == ring) begin
+            turn_closed = 1'b1;
+            turn_marker = MARK_END;
+            turn_close_cycle = c;
+          end
+        end else begin
+          index = burst_job(awaddr, int'(awlen) + 1);
+          if (index >= 0) begin
+            owner = jobs[index].ring;
+            session_claim(owner, awaddr, "write", write_marker(index, awaddr, int'(awlen) + 1));
+          end
+        end
+        session_w.push_back('{address: awaddr, beats: int'(awlen) + 1});
+        session_b.push_back(owner);
+      end
+
+      if (wvalid && wready && session_w.size() != 0) begin
+        line = session_w[0].address + 32'(16 * session_w_beat);
+        check_write_place(line, wstrb);
+        session_w_beat++;
+        if (session_w_beat == session_w[0].beats) begin
+          void'(session_w.pop_front());
+          session_w_beat = 0;
+        end
+      end
+
+      // an ABORT ends the waiting of its ring's job
+      if (psel && penable && pready && pwrite && pstrb == 4'hF && pwdata[1] &&
+          ({paddr[11:2], 2'b00} == REG_CTRL || {paddr[11:2], 2'b00} == REG_CTRL1))
+        waiting_since[paddr[7]] = -1;
+    end
+  end
+
   // ABORT to idle at the ports
 
   // The time runs from the access cycle of the ABORT write to the cycle in
@@ -1521,6 +2061,7 @@ module tb_top
   bit job_requested = 1'b0;
   logic [1:0] irq_enable_bits = '0;
   int unsigned reads_open = 0;
+  int abort_read_owners[$];
 
   function automatic void abort_reset();
     if (abort_armed)
@@ -1532,6 +2073,7 @@ module tb_top
     job_requested = 1'b0;
     irq_enable_bits = '0;
     reads_open = 0;
+    abort_read_owners.delete();
   endfunction
 
   function automatic void abort_finish(longint c);
@@ -1558,9 +2100,21 @@ module tb_top
     bit access = psel && penable && pready && pwrite && pstrb == 4'hF;
     logic [11:0] offset = {paddr[11:2], 2'b00};
     bit status_raised;
+    bit irq_exact = ring1_size == 0;
+    int owner;
 
-    if (arvalid && arready) reads_open++;
-    if (rvalid && rready && rlast && reads_open != 0) reads_open--;
+    // With ring 1 in use, only reads that belong to ring 0 count. Reads of an
+    // image both rings run cannot be told apart and are left out.
+    if (arvalid && arready) begin
+      owner = descriptor_ring(araddr);
+      if (owner < 0) owner = burst_owner(araddr, int'(arlen) + 1);
+      abort_read_owners.push_back(owner);
+    end
+    if (rvalid && rready && rlast && abort_read_owners.size() != 0)
+      void'(abort_read_owners.pop_front());
+    reads_open = 0;
+    foreach (abort_read_owners[i])
+    if (abort_read_owners[i] == 0 || (abort_read_owners[i] < 0 && ring1_size == 0)) reads_open++;
 
     // no burst of the aborted job open when its status block goes out
     status_raised = awvalid && status_slot(awaddr) >= 0;
@@ -1574,10 +2128,10 @@ module tb_top
 
     // completion and irq of cycle c
     if (abort_armed && abort_end >= 0 && c == abort_end - 1 && !abort_irq_before &&
-        irq_enable_bits[1] && irq)
+        irq_enable_bits[1] && irq && irq_exact)
       fail($sformatf("irq high in cycle %0d, before the completion of the aborted job", c));
     if (abort_armed && abort_end >= 0 && c == abort_end) begin
-      if (!abort_irq_before && irq_enable_bits[1] && !irq)
+      if (!abort_irq_before && irq_enable_bits[1] && !irq && irq_exact)
         fail($sformatf(
              "irq low in cycle %0d, the status write response of the aborted job gives it high", c
              ));
@@ -1620,17 +2174,20 @@ module tb_top
   endfunction
 
   always @(posedge clk) begin
-    int slot;
+    int key;
+    int owner;
     write_burst_t burst;
     longint unsigned pending;
     logic [31:0] line;
     logic [15:0] strobe;
     bit status_answered;
+    bit ring0_answered;
     logic [7:0] status_code;
     bit kv_writing;
     bit gap_ended;
 
     status_answered = 1'b0;
+    ring0_answered = 1'b0;
     status_code = '0;
     if (!rst_n) begin
       writes_open.delete();
@@ -1639,6 +2196,7 @@ module tb_top
       beat_strobes.delete();
       write_beat = 0;
       data_writes_open = 0;
+      data_writes_owned = '{0, 0};
       answered_okay.delete();
       answered_error.delete();
       status_issued.delete();
@@ -1673,15 +2231,19 @@ module tb_top
         kv_read_gap++;
       end
 
-      // the status block waits for every data write response
-      slot = awvalid ? status_slot(awaddr) : -1;
-      if (slot >= 0) begin
-        pending = data_writes_open;
-        if (bvalid && bready && writes_waiting.size() != 0 && !writes_waiting[0].status) pending--;
+      // The status block waits for every data write response of its session.
+      // Writes to the buffers of the other ring's jobs are not its own.
+      key = awvalid ? status_key(awaddr) : -1;
+      if (key >= 0) begin
+        pending = data_writes_open - data_writes_owned[1-(key>>16)];
+        if (bvalid && bready && writes_waiting.size() != 0 && !writes_waiting[0].status &&
+            writes_waiting[0].owner != 1 - (key >> 16))
+          pending--;
         if (pending != 0 && order_reports < 4) begin
           order_reports++;
           fail($sformatf(
-               "status block of slot %0d issued with %0d write bursts unanswered", slot, pending));
+               "status block of %s issued with %0d write bursts unanswered", key_name(key), pending
+               ));
         end
       end
 
@@ -1695,16 +2257,18 @@ module tb_top
               int'(awlen) + 1
           );
         check_closed(awaddr, int'(awlen) + 1);
-        if (slot >= 0 && job_of_slot(slot) >= 0) job_closed[slot] = 1'b1;
-        writes_open.push_back('{address: awaddr, beats: int'(awlen) + 1, status: slot >= 0,
-                              code: '0});
-        if (slot < 0) data_writes_open++;
+        if (key >= 0 && job_of_key(key) >= 0) job_closed[key] = 1'b1;
+        owner = key >= 0 ? -1 : burst_owner(awaddr, int'(awlen) + 1);
+        writes_open.push_back('{address: awaddr, beats: int'(awlen) + 1, status: key >= 0,
+                              code: '0, owner: owner});
+        if (key < 0) data_writes_open++;
+        if (owner >= 0) data_writes_owned[owner]++;
       end
 
       if (wvalid && wready && writes_open.size() != 0) begin
         check_strobes(writes_open[0].address + 32'(16 * write_beat), wstrb);
         if (write_beat == 0) writes_open[0].code = wdata[7:0];
-        if (writes_open[0].status) status_issued[status_slot(writes_open[0].address)] = wdata;
+        if (writes_open[0].status) status_issued[status_key(writes_open[0].address)] = wdata;
         beat_lines.push_back(writes_open[0].address + 32'(16 * write_beat));
         beat_strobes.push_back(wstrb);
         write_beat++;
@@ -1718,9 +2282,11 @@ module tb_top
       if (bvalid && bready && writes_waiting.size() != 0) begin
         burst = writes_waiting.pop_front();
         if (!burst.status) data_writes_open--;
+        if (burst.owner >= 0) data_writes_owned[burst.owner]--;
         if (burst.status) begin
-          status_failed[status_slot(burst.address)] = bresp != RESP_OKAY;
+          status_failed[status_key(burst.address)] = bresp != RESP_OKAY;
           status_answered = 1'b1;
+          ring0_answered = status_key(burst.address) >> 16 == 0;
           status_code = burst.code;
           status_response_edge = longint'(cycle);
           status_response = bresp;
@@ -1749,8 +2315,9 @@ module tb_top
         end
       end
 
-      if (cycle_check) port_step(status_answered, bresp, status_code);
-      abort_step(status_answered, bresp);
+      // the cycle and abort checks of release 1.0 follow ring 0 alone
+      if (cycle_check) port_step(ring0_answered, bresp, status_code);
+      abort_step(ring0_answered, bresp);
     end
   end
 
@@ -1783,18 +2350,18 @@ module tb_top
   function automatic void check_status_counts();
     foreach (jobs[i]) begin
       job_t job = jobs[i];
-      logic [127:0] status = memory.peek(ring_base + 64 * job.slot + 48);
+      logic [127:0] status = memory.peek(status_address(job.key));
       int generated;
       int scored;
       int bus_generated = 0;
       int bus_scored = 0;
       int rows_written;
       bit ended_ok;
-      string where = $sformatf("slot %0d", job.slot);
+      string where = key_name(job.key);
 
       // the memory drops a status write answered with an error, so we take the beat issued
-      if (status_failed.exists(job.slot) && status_failed[job.slot]) begin
-        status = status_issued[job.slot];
+      if (status_failed.exists(job.key) && status_failed[job.key]) begin
+        status = status_issued[job.key];
         where  = {where, " (status write failed)"};
       end
       generated = int'(status[63:32]);
@@ -1955,7 +2522,7 @@ module tb_top
   function automatic bit kv_job_ok(logic [31:0] address);
     foreach (jobs[i]) begin
       if (in_span(address, 16, jobs[i].kv, jobs[i].kv_bytes))
-        return job_code(jobs[i].slot) == 32'(CODE_OK);
+        return job_code(jobs[i].key) == 32'(CODE_OK);
     end
     return 1'b0;
   endfunction
@@ -1973,7 +2540,8 @@ module tb_top
       for (longint offset = 0; offset < jobs[j].kv_bytes; offset += 16) begin
         logic [31:0] address = jobs[j].kv + 32'(offset);
         if (kv_listed.exists(address[31:4])) continue;
-        fail($sformatf("K/V line %08h of job %0d is not in kv_expect.hex", address, jobs[j].slot));
+        fail($sformatf("K/V line %08h of %s is not in kv_expect.hex", address, key_name(jobs[j].key)
+             ));
         break;
       end
     end
@@ -2082,7 +2650,7 @@ module tb_top
   function automatic void check_counters(longint unsigned cycles, longint unsigned bitlinear,
                                          longint unsigned busy);
     bit aborted = 1'b0;
-    foreach (jobs[i]) if (job_code(jobs[i].slot) == 32'(CODE_ABORTED)) aborted = 1'b1;
+    foreach (jobs[i]) if (job_code(jobs[i].key) == 32'(CODE_ABORTED)) aborted = 1'b1;
 
     // an abort case whose job ended OK after all counts the whole job
     if (!aborted && busy_low >= 0 && busy_high > busy_low) begin
@@ -2130,7 +2698,7 @@ module tb_top
       if (counts[0] != port_cycles)
         fail($sformatf("CNT_CYCLES %0d, the ports give %0d", counts[0], port_cycles));
     end
-    if (counter_check) check_counters(counts[0], counts[1], counts[2]);
+    if (counter_check || busy_check) check_counters(counts[0], counts[1], counts[2]);
   endtask
 
   function automatic void finish_test(string reason);
@@ -2157,6 +2725,11 @@ module tb_top
     $display("METRIC kv_reads_checked=%0d", kv_reads_checked);
     $display("METRIC kv_write_stretch_max=%0d", kv_write_stretch_max);
     $display("METRIC kv_read_gap_max=%0d", kv_read_gap_max);
+    if (session_fields) begin
+      $display("METRIC session_bursts_ring0=%0d", session_bursts[0]);
+      $display("METRIC session_bursts_ring1=%0d", session_bursts[1]);
+      $display("METRIC session_turns=%0d", session_turns);
+    end
     $display("[tb] %0d expect lines compared, %0d mismatching", compared, mismatches);
     if (mismatches != 0) fail($sformatf("%0d of %0d expect lines mismatch", mismatches, compared));
     else if (compared == 0) fail("no expect line was compared");
@@ -2206,6 +2779,10 @@ module tb_top
     if ($test$plusargs("counter_check")) begin
       counter_check = 1'b1;
       cycle_check   = 1'b1;
+      read_counters = 1'b1;
+    end
+    if ($test$plusargs("busy_check")) begin
+      busy_check = 1'b1;
       read_counters = 1'b1;
     end
     if ($test$plusargs("cycle_check")) begin

@@ -301,7 +301,8 @@ def main():
         metrics = " ".join(f"{key}={value}" for key, value in found.items()
                            if key in ("job_cycles", "bytes_read", "bytes_written",
                                       "cnt_bitlinear", "cnt_busy", "abort_cycles",
-                                      "abort_cycles_worst", "cycles"))
+                                      "abort_cycles_worst", "abort_ring0_cycles",
+                                      "abort_ring1_cycles", "session_turns", "cycles"))
         if int(found.get("cnt_bitlinear", 0)):
             fraction = int(found.get("cnt_busy", 0)) / int(found["cnt_bitlinear"])
             metrics += f" busy_fraction={fraction:.3f}"

@@ -24,8 +24,10 @@ LOGIT_FILL = 0x5A
 TOKEN_FILL = 0xA5
 KV_FILL = 0xC3
 GUARD_FILL = 0x3C
+SAVE_FILL = 0x69
 
 RING_BASE = 0x1000
+RING1_BASE = 0x8000
 DATA_BASE = 0x10000
 
 # registers
@@ -43,13 +45,21 @@ REG_ERR_CODE = 0x028
 REG_ERR_DETAIL = 0x02C
 REG_ERR_SLOT = 0x030
 ID_VALUE = 0x534E5055
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 ERR_VALID = 1 << 31
 ERR_RING = 1 << 8
+ERR_RING1 = 1 << 9
 IRQ_DONE = 1
 IRQ_ERROR = 2
 CTRL_ENABLE = 1
 CTRL_ABORT = 2
+CTRL_LAYER_SWITCH = 8
+
+# ring 1 has the ring registers of ring 0 this far up
+RING1_OFFSET = 0x80
+
+# a save area row holds 5 H beats
+SAVE_ROW_BYTES_PER_HEAD = 80
 
 # the interface bound for an abort when memory answers within 150 cycles
 ABORT_BOUND = 2000
@@ -109,6 +119,27 @@ class CaseSpec:
     data_base: int = DATA_BASE      # first buffer, the image unless it sits at an edge
     skip_slots: int = 0             # zero descriptors ahead of the jobs, run first
     chain: bool = False             # later jobs extend the sequence of job 0 in its buffers
+
+    # second ring and layer switching
+    ring1_jobs: list = field(default_factory=list)
+    ring1_image: object = None      # ImageOptions of ring 1's own model
+    ring1_shape: object = None      # shape of ring 1's own model, ring 0's shape when None
+    ring1_models: tuple = ("shared",)   # shared or own, job i of ring 1 takes the i-th
+    ring1_seed: int = None          # prompt seed of ring 1, the image seed when None
+    ring1_base: int = RING1_BASE
+    ring1_size: int = None          # jobs + 1 when None
+    layer_switch: tuple = (False, True)
+    reserved0: str = "spare"        # bytes 40-47 of ring 0 jobs without layer switching
+    ring1_doorbell: int = 0         # cycles from ring 0's doorbell, negative for ring 1 first
+    ring1_doorbell_on: str = None   # or a bus event of ring 0's first job
+    fault_ring: int = 0             # ring whose first job takes axi_error
+    axi_error_skip: int = 0         # bursts on the error line that pass before it fails
+    abort_ring: str = "0"           # 0, 1 or both
+
+    @property
+    def sessions(self):
+        """True when the case needs the two-ring host program."""
+        return bool(self.ring1_jobs) or bool(self.layer_switch[0]) or self.reserved0 != "spare"
 
 
 class Memory:
@@ -186,6 +217,11 @@ class PlacedJob:
     bounds: tuple = None    # (lowest, highest) GENERATED, then the same for SCORED
     ring_base: int = RING_BASE
     status_failed: bool = False     # the status write is answered with an error
+    ring: int = 0
+    layer_switch: bool = False
+    image_base: int = 0
+    model: object = None
+    forbidden: tuple = (0, 0)       # save span a job without layer switching must not touch
 
 
 def _prompt(spec, shape, seed, index):
@@ -203,12 +239,17 @@ def _kv_record(shape):
     return align(2 * shape.D + 8 * shape.H, LINE)
 
 
-def _place(case, memory, allocator, image_base):
+def _place(case, memory, allocator, models, ring=0, seed=None):
+    """Buffers and descriptors of one ring's jobs. models gives each job's (image base, model)."""
     placed = []
-    shape = case.shape
+    specs = case.ring1_jobs if ring else case.jobs
+    seed = case.image.seed if seed is None else seed
+    switching = bool(case.layer_switch[ring])
     if case.chain and any(spec.mode == "score" or spec.kv_en for spec in case.jobs):
         raise ValueError("a chain holds generation jobs without the K/V cache")
-    for index, spec in enumerate(case.jobs):
+    for index, spec in enumerate(specs):
+        image_base, model = models[index]
+        shape = model.shape
         mode = MODE_NAMES[spec.mode]
         C = spec.C or shape.C
         N = spec.N if mode != SCORING else 0
@@ -224,7 +265,7 @@ def _place(case, memory, allocator, image_base):
             if token_bytes > first.sizes["room"] or logit_bytes > first.sizes["logits"]:
                 raise ValueError("a chained job outgrows the buffers of job 0")
         else:
-            prompt = _prompt(spec, shape, case.image.seed, index)
+            prompt = _prompt(spec, shape, seed, index + 100 * ring)
             P = len(prompt)
             rows = N if mode != SCORING else max(P - 1, 0)
             token_bytes = 2 * (P + N)
@@ -241,18 +282,27 @@ def _place(case, memory, allocator, image_base):
         rand_bytes = 4 * N if mode == SAMPLED else 0
         rand = allocator.take(rand_bytes, 0) if rand_bytes else allocator.take(0, GUARD_FILL)
 
+        # The save area is private to the engine, so only its guard line is checked.
+        # Bits 3:0 of SAVE are ignored and get the spare pattern.
+        save_bytes = C * SAVE_ROW_BYTES_PER_HEAD * shape.H if switching else 0
+        save = allocator.take(save_bytes, SAVE_FILL) if switching else 0
+
         descriptor = Descriptor(mode=mode, kv_en=int(spec.kv_en), L=shape.L, H=shape.H,
                                 F=shape.F, V=shape.V, C=C, P_ROPE=shape.P_ROPE, P=P, N=N,
                                 image=image_base, tokens=tokens, logits=logits, kv=kv,
-                                rand=rand)
+                                rand=rand,
+                                save=save | (case.unused_bits & 0xF) if switching else None)
         for name, value in spec.overrides.items():
             setattr(descriptor, name, value)
         placed.append(PlacedJob(
-            spec=spec, descriptor=descriptor, slot=case.skip_slots + index,
-            buffers={"tokens": tokens, "logits": logits, "kv": kv, "rand": rand},
+            spec=spec, descriptor=descriptor,
+            slot=index if ring else case.skip_slots + index,
+            buffers={"tokens": tokens, "logits": logits, "kv": kv, "rand": rand,
+                     **({"save": save} if switching else {})},
             sizes={"prompt": P, "tokens": token_bytes, "logits": logit_bytes,
-                   "kv": kv_bytes, "rand": rand_bytes,
-                   "room": room}))
+                   "kv": kv_bytes, "rand": rand_bytes, "save": save_bytes,
+                   "room": room},
+            ring=ring, layer_switch=switching, image_base=image_base, model=model))
     return placed
 
 
@@ -327,10 +377,15 @@ def _write_results(out_dir, placed, clean, capacity):
 
     clean.hex holds the token and logits buffers as the fault-free run leaves
     them. Every job has a JOB line with its buffers and the range that its
-    GENERATED and SCORED must fall in.
+    GENERATED and SCORED must fall in. The fields after those place the job's
+    ring, save area, random words and image, for the bus checks of sessions.
+    A job without layer switching gives the span at its SAVE field that it
+    must never touch, cut short where mapped memory begins.
     """
     lines = ["# slot mode tokens prompt count logits row_bytes rows kv kv_bytes "
-             "generated_low generated_high scored_low scored_high"]
+             "generated_low generated_high scored_low scored_high "
+             "ring layer_switch save save_bytes rand rand_bytes image image_bytes "
+             "trit_offset layer_bytes layers embed_offset embed_bytes context norm_offset norm_bytes"]
     spans = []
     for job in placed:
         d = job.descriptor
@@ -352,7 +407,7 @@ def _write_results(out_dir, placed, clean, capacity):
         lines.append(f"JOB {job.slot} {d.mode & 0xFF} {base['tokens']:08X} {prompt} {count} "
                      f"{base['logits']:08X} {row_bytes} {rows} {base['kv']:08X} "
                      f"{job.sizes['kv']} {generated_low} {generated_high} "
-                     f"{scored_low} {scored_high}")
+                     f"{scored_low} {scored_high} {_session_fields(job)}")
         spans += _line_span(base["tokens"], base["tokens"] + 2 * (prompt + count))
         spans += _line_span(base["logits"], base["logits"] + row_bytes * rows)
 
@@ -361,6 +416,37 @@ def _write_results(out_dir, placed, clean, capacity):
     with open(os.path.join(out_dir, "clean.hex"), "w") as handle:
         for address in sorted(set(spans)):
             handle.write(f"{address:08X} {clean.read(address, LINE).hex().upper()}\n")
+
+
+def _session_fields(job):
+    shape = job.model.shape
+    sections = layout(shape)
+    if job.layer_switch:
+        save, save_bytes = job.buffers["save"], job.sizes["save"]
+    else:
+        save, save_bytes = job.forbidden
+    return (f"{job.ring} {int(job.layer_switch)} {save:08X} {save_bytes} "
+            f"{job.buffers['rand']:08X} {job.sizes['rand']} {job.image_base:08X} {sections.size} "
+            f"{sections.O_T} {shape.layer_trits // 4} {shape.L} {sections.O_E} "
+            f"{shape.V * shape.D} {job.descriptor.C & 0xFFFF} {sections.O_N} {2 * shape.D}")
+
+
+def _forbidden_span(memory, job):
+    """Bytes at the SAVE field of a job without layer switching, up to mapped memory.
+
+    The job must never touch them. A SAVE of zero or junk can point into the
+    ring or a buffer, where the span stops, because those bytes are touched
+    for other reasons.
+    """
+    field_address = job.ring_base + SLOT_BYTES * job.slot + 40
+    start = int.from_bytes(memory.read(field_address, 4), "little") & ~0xF
+    shape = job.model.shape
+    C = job.descriptor.C if 2 <= job.descriptor.C <= 256 else shape.C
+    end = min(start + C * SAVE_ROW_BYTES_PER_HEAD * shape.H, 1 << 32)
+    for base, data in memory.regions.items():
+        if base < end and start < base + len(data):
+            end = max(start, base)
+    return start, end - start
 
 
 def _line_span(start, end):
@@ -388,6 +474,10 @@ def _expect_lines(job):
     if result.status.code in (BAD_TRIT, AXI_SLVERR, AXI_DECERR, ABORTED):
         lines += _line_span(base["logits"], base["logits"] + size["logits"] + LINE)
         lines += _line_span(base["tokens"], base["tokens"] + size["tokens"] + LINE)
+
+    # the save area only by its guard line, since its content is the engine's own
+    if size.get("save"):
+        lines.append(base["save"] + size["save"])
 
     # K/V only up to its end, random words never
     if size["kv"]:
@@ -1051,20 +1141,33 @@ def build_case(case, out_dir):
         raise ValueError("a wrap case uses a ring of exactly as many slots as jobs")
     if case.doorbell != "wrap" and ring_size <= case.skip_slots + count:
         raise ValueError("the ring needs a free slot beyond the jobs")
-    if aborted and (count < 2 or case.doorbell != "once"):
+    if aborted and not case.sessions and (count < 2 or case.doorbell != "once"):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
     if aborted and case.axi_error and case.axi_error_on != "status":
         raise ValueError("an abort goes only with a bus error on the status write")
+    if not case.sessions and (case.axi_error_on not in ("weight", "write", "token", "status")
+                              or case.axi_error_skip or case.fault_ring or case.abort_ring != "0"
+                              or case.ring1_doorbell or case.ring1_doorbell_on):
+        raise ValueError("these fault, abort and doorbell options need two rings or "
+                         "layer switching")
     if case.chain and (aborted or case.axi_error or case.skip_slots):
         raise ValueError("a chain runs without faults, aborts or skipped slots")
     if case.abort_meets_end and (not aborted or case.axi_error):
         raise ValueError("an ABORT that meets the end needs --abort-after or --abort-on "
                          "and no bus error")
+    if case.sessions:
+        from .sessions import check_case
+        check_case(case, aborted)
 
     memory = Memory()
     if case.ring_base % SLOT_BYTES or case.data_base % PAGE:
         raise ValueError("the ring base is 64-byte aligned and the data base 4 KiB aligned")
     memory.add(case.ring_base, SLOT_BYTES * ring_size, 0)
+    ring1_size = case.ring1_size or len(case.ring1_jobs) + 1
+    if case.ring1_jobs:
+        if case.ring1_base % SLOT_BYTES or ring1_size <= len(case.ring1_jobs):
+            raise ValueError("ring 1 needs a 64-byte aligned base and a free slot beyond its jobs")
+        memory.add(case.ring1_base, SLOT_BYTES * ring1_size, 0)
     allocator = Allocator(memory, case.data_base, case.skew)
     errors = []
 
@@ -1081,25 +1184,54 @@ def build_case(case, out_dir):
         image_base = allocator.take(len(image))
     memory.write(image_base, image)
     model = load_model(image, shape)
+    images = {"shared": (image_base, image, model)}
 
-    placed = _place(case, memory, allocator, image_base)
+    # a ring 1 job runs ring 0's model, or a model of its own
+    models1 = [case.ring1_models[index % len(case.ring1_models)]
+               for index in range(len(case.ring1_jobs))]
+    if "own" in models1:
+        shape1 = case.ring1_shape or shape
+        image1 = build_image(shape1, case.ring1_image)
+        base1 = allocator.take(len(image1))
+        memory.write(base1, image1)
+        images["own"] = (base1, image1, load_model(image1, shape1))
+
+    placed = _place(case, memory, allocator, [(image_base, model)] * len(case.jobs))
+    if case.ring1_jobs:
+        seed1 = case.image.seed if case.ring1_seed is None else case.ring1_seed
+        placed += _place(case, memory, allocator,
+                         [(images[name][0], images[name][2]) for name in models1],
+                         ring=1, seed=seed1)
+    images_by_base = {base: (base, data, loaded) for base, data, loaded in images.values()}
+    if case.sessions:
+        from .sessions import place_reserved
+        errors += place_reserved(case, placed, memory)
     for job in placed:
-        job.ring_base = case.ring_base
-        slot = case.ring_base + SLOT_BYTES * job.slot
+        job.ring_base = case.ring1_base if job.ring else case.ring_base
+        slot = job.ring_base + SLOT_BYTES * job.slot
         memory.write(slot, job.descriptor.pack(case.unused_bits))
         memory.write(slot + STATUS_OFFSET, bytes([STATUS_FILL]) * LINE)
+    for job in placed:
+        if not job.layer_switch:
+            job.forbidden = _forbidden_span(memory, job)
 
     # jobs run in ring order, each on the memory the ones before it left
     running = memory.copy()
     for job in placed:
-        job.result = _run(job, memory, image, model, case.capacity, case.trace_steps, running)
+        _, own_image, own_model = images_by_base[job.image_base]
+        job.result = _run(job, memory, own_image, own_model, case.capacity, case.trace_steps,
+                          running)
         job.clean = job.result
         _apply(job, running)
 
-    if case.axi_error:
-        errors += _inject_axi_error(case, placed, image_base, shape)
-    if aborted:
-        _inject_abort(placed, case.abort_meets_end)
+    if case.sessions:
+        from .sessions import inject_session_faults
+        errors += inject_session_faults(case, placed)
+    else:
+        if case.axi_error:
+            errors += _inject_axi_error(case, placed, image_base, shape)
+        if aborted:
+            _inject_abort(placed, case.abort_meets_end)
     for job in placed:
         if job.work is None:
             job.work = _work(job)
@@ -1122,7 +1254,7 @@ def build_case(case, out_dir):
         for address, length in job.loose:
             if length > 0:
                 care.write(address, bytes(length))
-        status = case.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET
+        status = job.ring_base + SLOT_BYTES * job.slot + STATUS_OFFSET
         care.write(status, b"".join(mask.to_bytes(4, "little") for mask in job.status_mask))
 
     os.makedirs(out_dir, exist_ok=True)
@@ -1158,8 +1290,9 @@ def build_case(case, out_dir):
             prompt = []
             if not descriptor_faults(d, case.capacity):
                 prompt = np.frombuffer(memory.read(d.tokens, 2 * d.P), dtype="<u2").tolist()
-            lines, notes = _kv_lines(job, model, prompt, memory, case.capacity)
-            handle.write(f"# job {job.slot}, K/V buffer {job.buffers['kv']:08X}\n")
+            lines, notes = _kv_lines(job, job.model, prompt, memory, case.capacity)
+            handle.write(f"# job {job.slot} of ring {job.ring}, K/V buffer "
+                         f"{job.buffers['kv']:08X}\n")
             for note in notes:
                 handle.write(f"# {note}\n")
             for address in sorted(lines):
@@ -1167,10 +1300,16 @@ def build_case(case, out_dir):
                 data = bytes(a & b for a, b in zip(data, mask))
                 handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()} {kind}\n")
 
-    cycles = (sum(_estimate_cycles(job, shape, case.capacity) for job in placed)
+    cycles = (sum(_estimate_cycles(job, job.model.shape, case.capacity) for job in placed)
               + 400 * case.skip_slots)
+    if case.sessions:
+        from .sessions import pair_program, switch_cycles
+        cycles += switch_cycles(case, placed)
+        program = pair_program(case, placed, ring_size, ring1_size, cycles)
+    else:
+        program = _apb_program(case, placed, case.ring_base, ring_size, cycles)
     with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
-        handle.write("\n".join(_apb_program(case, placed, case.ring_base, ring_size, cycles)) + "\n")
+        handle.write("\n".join(program) + "\n")
 
     meta = {
         "name": case.name,
@@ -1179,6 +1318,8 @@ def build_case(case, out_dir):
         "profile": case.image.profile,
         "seed": case.image.seed,
         "jobs": count,
+        "ring1_jobs": len(case.ring1_jobs),
+        "layer_switch": ",".join(str(int(bit)) for bit in case.layer_switch),
         "modes": ",".join(job.spec.mode for job in placed),
         "codes": ",".join(str(job.result.status.code) for job in placed),
         "steps": ",".join(str(len(job.result.steps)) for job in placed),

@@ -58,6 +58,8 @@ class Descriptor:
     kv: int = 0
     rand: int = 0
     kv_en: int = 0
+    save: int = None        # bytes 40-43, the spare pattern when None
+    reserved: int = None    # bytes 44-47, the spare pattern when None
 
     @property
     def shape(self):
@@ -77,8 +79,8 @@ class Descriptor:
             self.logits & WORD_MASK,
             self.kv & WORD_MASK,
             self.rand & WORD_MASK,
-            spare,
-            spare,
+            spare if self.save is None else self.save & WORD_MASK,
+            spare if self.reserved is None else self.reserved & WORD_MASK,
         ]
         return struct.pack("<12I", *words)
 
@@ -90,7 +92,8 @@ class Descriptor:
             L=words[1] & 0xFF, H=(words[1] >> 8) & 0xFF, F=words[1] >> 16,
             V=words[2] & 0xFFFF, C=words[2] >> 16, P_ROPE=words[3] & 0xFFFF,
             P=words[4] & 0xFFFF, N=words[4] >> 16,
-            image=words[5], tokens=words[6], logits=words[7], kv=words[8], rand=words[9])
+            image=words[5], tokens=words[6], logits=words[7], kv=words[8], rand=words[9],
+            save=words[10], reserved=words[11])
 
 
 def descriptor_faults(d, capacity=FULL_BUILD):

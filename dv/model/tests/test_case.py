@@ -95,7 +95,7 @@ def test_reference_case_files(tmp_path):
     # without a fault, the counts are exact and clean.hex is the final memory
     results = [text.split() for text in (tmp_path / "results.txt").read_text().splitlines()
                if text.startswith("JOB")]
-    assert [[int(word) for word in words[11:]] for words in results] == [
+    assert [[int(word) for word in words[11:15]] for words in results] == [
         [5, 5, 0, 0], [3, 3, 0, 0], [0, 0, 39, 39], [0, 0, 0, 0], [0, 0, 0, 0]]
     with open(tmp_path / "clean.hex") as handle:
         for text in handle:
@@ -306,7 +306,7 @@ def test_abort_meets_end(tmp_path):
     assert expect[f"{status:08X}"][1] == "00" * 12 + "FF" * 4
     results = [text.split() for text in (tmp_path / "results.txt").read_text().splitlines()
                if text.startswith("JOB")]
-    assert [int(word) for word in results[0][11:]] == [0, 2, 0, 0]
+    assert [int(word) for word in results[0][11:15]] == [0, 2, 0, 0]
     meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
     assert int(meta["busy_cycles_max"]) > int(meta["busy_cycles_min"])
 

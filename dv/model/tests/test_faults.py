@@ -25,7 +25,7 @@ def read_results(folder):
     for text in (folder / "results.txt").read_text().splitlines():
         if text.startswith("JOB"):
             words = text.split()
-            jobs[int(words[1])] = [int(word) for word in words[11:]]
+            jobs[int(words[1])] = [int(word) for word in words[11:15]]
     return jobs
 
 

@@ -145,8 +145,14 @@ def test_descriptor_edges_and_unused_bits():
     for changes in edges:
         assert descriptor_faults(descriptor(SMALL, **changes)) == []
 
+    # unused bits change no field, and bytes 40-47 carry the pattern unless SAVE is set
     d = descriptor(SMALL, kv_en=1)
-    assert Descriptor.unpack(d.pack(unused=0xFFFFFFFF)) == d
+    packed = d.pack(unused=0xFFFFFFFF)
+    assert replace(Descriptor.unpack(packed), save=None, reserved=None) == d
+    assert packed[40:48] == b"\xff" * 8
+    d.save = 0x12345678
+    assert d.pack(unused=0xFFFFFFFF)[40:48] == bytes.fromhex("78563412ffffffff")
+    assert Descriptor.unpack(d.pack()).save == 0x12345678
 
     # the cut build rejects what the full build takes
     for changes in ({"H": 5}, {"F": 352}, {"C": 34, "P_ROPE": 34}, {"P_ROPE": 33}):
