@@ -120,6 +120,18 @@ listed below. Slots are indices into the block buffers, starting at ``slot``.
      - Read the K/V records of positions ``row`` to ``row + count - 1`` of
        layer ``layer`` from the cache into the bank. Done once the last record
        is in the bank
+   * - ``OP_SAVE``
+     - spm
+     - ``row``, ``count``, ``addr``
+     - Write X rows ``row`` to ``row + count - 1`` to the save area at
+       ``addr``, row r at ``addr + 80 H r`` as 5 H beats of packed 20-bit
+       values. Done once the last beat has gone to ``sn_dma``, before its
+       write responses
+   * - ``OP_RESTORE``
+     - spm
+     - ``row``, ``count``, ``addr``
+     - Read the same rows back from the save area into X. Done once the last
+       value is in X
 
 A matmul is complete when ``sn_tmx`` has signalled ``done`` and the epilogue
 sink that received its last beat has pulsed ``last_done`` on its
@@ -499,15 +511,15 @@ second cycle anyway, because the client's request slot is full.
 Bus clients
 -----------
 
-``sn_dma`` serves four read clients (cmd, wld, head, spm) and three write
-clients (cmd, head, spm). A read request names a 4-byte aligned address and a
-length in 4-byte words. The data returns realigned, so word 0 of the request is
-in bits 31:0 of the first beat, with ``data_last`` on the final beat and any
-unused words of that beat zero. A client makes a request only when it has room
-for all of its data. A write request names a 16-byte aligned address and a beat
-count, and the beats follow with their strobes. ``sn_dma`` collects each
-burst's data before it issues the address, so the W channel never waits on a
-unit.
+``sn_dma`` serves five read clients (cmd, wld, head, spm, ring) and four write
+clients (cmd, head, spm, ring). A read request names a 4-byte aligned address
+and a length in 4-byte words. The data returns realigned, so word 0 of the
+request is in bits 31:0 of the first beat, with ``data_last`` on the final beat
+and any unused words of that beat zero. A client makes a request only when it
+has room for all of its data. A write request names a 16-byte aligned address
+and a beat count, and the beats follow with their strobes. ``sn_dma`` collects
+each burst's data before it issues the address, so the W channel never waits on
+a unit.
 
 The write arbiter of ``sn_dma`` chooses among the requests of the previous
 cycle, so no client's ``req_ready`` depends on a ``req_valid`` in the same
@@ -526,6 +538,36 @@ the handshake. The job loop of ``sn_cmd`` offers no write in the flush cycle,
 because it is halted from the fault on, and the ring writes its status block
 only after the drain. From the next cycle on, ``sn_dma`` is draining and all
 its readies stay low until the drain is done.
+
+Ring clients
+~~~~~~~~~~~~
+
+The ring clients carry the descriptor reads (one 3-beat burst) and the status
+writes (one beat) of both rings, and they go ahead of the job clients. A
+descriptor burst wins the read arbitration whenever its request slot is full,
+and the round-robin pointer of the job clients stays where it was. A status
+write skips the collector. Its request is taken one cycle after it is seen,
+also while a job request is being collected, its beat goes into a holding
+register, and its burst goes out on AW before any queued job burst. The head
+hands over logits as it computes them, so a job burst can take hundreds of
+cycles to collect, and a status write behind it would wait as long. With a
+150-cycle memory and every job client streaming, a ring transfer must complete
+within 450 cycles of its request. The unit test measures at most 260 for a
+descriptor read and 176 for a status write.
+
+A descriptor read is taken in the cycle its request rises, and a status write
+one cycle later, as any read or write request of an idle path. Both therefore
+keep the timing they had on the cmd client in 1.0. The holding register takes
+a status write of one beat only.
+
+Errors on ring bursts never raise ``err``. They come out on ``ring_err`` with
+``ring_err_code``, once per burst and with the delay of ``err``, through a
+merge of their own. A read error and a write error of the same cycle leave one
+after the other, read first. The ring read client also sees ``data_err`` on its
+beats. ``rd_idle`` and ``wr_idle`` cover the ring clients and both merges.
+
+``sn_cmd`` never has a ring transfer open or requested when it raises
+``flush``, so the drain never drops ring traffic. ``sn_dma_chk`` asserts this.
 
 Status counts
 ~~~~~~~~~~~~~
@@ -560,6 +602,12 @@ burst, and the first error of a kind stops that count for the rest of the job.
    * - ``resp_ok``
      - dma to cmd
      - The response was OKAY
+   * - ``ring_wr_resp``
+     - dma to cmd
+     - Response to a status write, in the cycle after its B
+   * - ``ring_wr_ok``
+     - dma to cmd
+     - The status write response was OKAY
 
 A burst dropped from the queue at a flush never gets a response, so it is never
 counted. Counting carries on after a fault, because every burst already

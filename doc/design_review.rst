@@ -333,3 +333,74 @@ test. The ABORT sweep across the last token write and the status write
 case) passed at seed 1. ABORT writes up to cycle 15,804 gave ABORTED and later
 ones OK, with the token write's AW in cycle 15,797 and the status write's AW
 in 15,815. Only row 13's own case is in the list.
+
+Two interleaved sessions
+------------------------
+
+The two-session plan was reviewed the same way before any design work on it,
+from the requirements and the plan alone. Rows 25 to 28 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 25
+     - Two cached-decode sessions of one model. During A's down matrix of
+       layer 3 the weight loader prefetches A's layer-4 K panels into both
+       panel buffers, then A reaches a boundary and B is switched in. B's
+       first panel either finds A's layer-4 weights and runs on them (wrong
+       logits, no fault) or waits for a buffer that only A's next turn frees
+       (deadlock). Holding the prefetch once a switch is pending does not
+       close it, because B can pass its descriptor checks after the prefetch
+       was issued.
+     - high
+     - The turn is decided before the first operation of the next layer is
+       issued, prefetch included, and a job that becomes ready after that
+       point waits for the next boundary. The panel buffers and the array
+       tile are empty at a switch, which the scheduler waits for and
+       ``sn_cmd_sched_chk`` asserts.
+     - ``switch_doorbell_down_*`` (ring 1's doorbell at seven delays from 0 to
+       1,000 cycles after ring 0's first down-matrix read of layer 1, across
+       the layer boundary, both sessions in cached decode with layer
+       switching, under the testbench's cycle watchdog), the other
+       ``pair_*`` tests, and ``a_swap_empty`` and ``a_turns_alternate`` in
+       ``sn_cmd_chk``
+   * - 26
+     - A 1.0 driver on ring 0 leaves the reserved descriptor bytes at zero,
+       and a new driver posts on ring 1 during ring 0's 200-row prefill. At
+       the next layer start 256,000 bytes of X rows are written from address
+       0, or a DECERR ends a job that runs correctly alone.
+     - medium
+     - Each ring has a ``LAYER_SWITCH`` bit, reset 0 and sampled when a slot
+       is taken. Only a job taken with the bit set is parked at layer starts
+       and has ``SAVE`` read. Every job can still be switched at its step and
+       window ends, where nothing is saved.
+     - ``ring0_save_unmapped`` (ring 0's ``SAVE`` in unmapped memory that
+       answers DECERR) and ``ring0_reserved_junk`` (bytes 40 to 47 at junk), each
+       beside ring 1 with layer switching and with the testbench failing any
+       write outside a job's own buffers
+   * - 27
+     - The 1,000-cycle switch target measured over whole jobs includes the
+       prompt prefills, whose switches move P rows each. At P = N = 128 the
+       average is about 1,026 cycles and at P = 64 about 930, so the verdict
+       depends on a prompt length that the plan does not fix, and read per
+       switch it fails for any P of 2 or more.
+     - medium
+     - The 1,000-cycle figure applies to switches between two sessions in
+       cached decode, measured by differencing over step counts so that the
+       prefills cancel. A prefill switch is bounded by its save and restore
+       bytes/16 plus 1,000 cycles.
+     - The decode and prefill switch measurements of ``make perf``, which have
+       not been run yet (README, Known issues)
+   * - 28
+     - VERSION becomes 0x0001_0001, so the 1.0 register test that reads it
+       fails, against the claim that every 1.0 test stands.
+     - low
+     - The VERSION read is the one intended change to a 1.0 test.
+     - ``regs``, ``audit_apb_regs``, ``audit_reset_abort_drain`` and
+       ``meet_chain`` read 0x00010001, and ``make unit UNIT=csr``

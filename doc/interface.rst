@@ -109,8 +109,9 @@ engine does not wait for responses to bursts issued before a reset.
 Register map
 ------------
 
-Registers are 32 bits wide at 4-byte aligned addresses. Reads of unmapped
-addresses return zero with PSLVERR. Writes to read-only registers and to
+Registers are 32 bits wide at 4-byte aligned addresses, and bits that no
+field below names read zero. Reads of unmapped addresses return zero with
+PSLVERR. Writes to read-only registers and to
 unmapped addresses are ignored without error. A completion with code OK whose
 status write failed sets both ``DONE`` and ``ERROR``.
 
@@ -324,7 +325,7 @@ the counters while the ring runs must write bit 0 as 1.
 ``STATUS1`` would return ``BUSY`` at 1, a cycle in which both would count
 once. The other counters count engine events, whichever session causes them.
 While ring 1 stays idle every counter therefore keeps its 1.0 meaning, and the
-cycle figures below hold for ring 0 alone. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
+cycle figures below hold for ring 0 while ring 1 is idle. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
 access cycle t gives ``BUSY`` from cycle t + 2, and the descriptor read raises
 ``arvalid`` in cycle t + 5. The last ``BUSY`` cycle is the second after the
 handshake of the status write response when that response is OKAY, and the
@@ -1069,7 +1070,8 @@ outcome is fixed.
    * - Requests
      - Outcome
    * - ``ABORT`` while idle
-     - ``ENABLE`` cleared, nothing else
+     - ``ENABLE`` cleared, nothing else. ``LAYER_SWITCH`` takes bit 3 of the
+       same write, as in any ``CTRL`` or ``CTRL1`` write
    * - ``ABORT`` and ``ENABLE`` in one write
      - ``ABORT`` wins and ``ENABLE`` reads 0
    * - ``ABORT`` while ``ENABLE`` is 0 and a job runs
@@ -1146,15 +1148,16 @@ Two rings
 
    * - Requests
      - Outcome
-   * - Doorbells of both rings written in one cycle while the engine is idle,
-       or both rings' first jobs ready to start in one cycle
+   * - Doorbells of both rings written in back-to-back accesses while the
+       engine is idle, or both rings' first jobs ready to start in one cycle
      - Both descriptors are read, in either order. Ring 0's job starts
        first, and ring 1's job gets the units at ring 0's first boundary
    * - A job of one ring becomes ready while the other session is within a
        turn
-     - It waits for that session's next boundary. Whether a job whose checks
-       complete in the cycles around a boundary gets that boundary or the
-       next one is free
+     - It waits for that session's next boundary. A job whose descriptor read
+       returned its last beat 200 cycles or more before a boundary gets that
+       boundary. For a later one, whether it gets that boundary or the next
+       is free
    * - ``ABORT`` of a parked job, or of a job that has passed its checks and
        not yet started
      - The job ends with ABORTED and one status write. The running session
@@ -1169,7 +1172,7 @@ Two rings
      - The incoming job ends with ABORTED. If the outgoing job's save writes
        are done it stays parked and gets the units next, otherwise it goes
        on from its boundary. Its results are unchanged
-   * - ``ABORT`` of both rings in one write pair or in one cycle
+   * - ``ABORT`` of both rings in two back-to-back writes
      - Both jobs end with ABORTED, each within the bound
    * - A fault of the running session while the other ring's descriptor read
        or status write is outstanding

@@ -87,7 +87,9 @@ The interrupt wait (``cycles_bound``) is a generous bound, not a performance
 target. It takes four times the weight stream, array, attention and head, and
 adds the waits and vector passes of every layer and step with a 200-cycle
 memory round trip per wait, where deep narrow jobs spend most of their time.
-In the top-level list the closest a job came was 0.68 of its wait
+In a two-ring case every turn adds a table load, the save and restore of its
+window rows, four memory round trips and 1,000 cycles. Among the release 1.0
+tests of the list the closest a job came was 0.68 of its wait
 (``kv_spill_ffn_decode_h16``, whose ``+aw_hold`` no estimate sees).
 ``run_top.py`` stops a test at three times the wait plus 100,000 cycles, so a
 hung engine fails.
@@ -215,6 +217,13 @@ see PREADY. ``RACE register data address offset`` writes ``IRQ_STATUS`` or
 ``address``. ``OUTCOME address code...`` accepts any of the codes in a status
 block and selects the lines written ``?CODE`` that follow.
 
+For two rings, ``WAIT_IDLE`` can name several status registers and waits
+until each reads ``BUSY`` and ``PENDING`` at 0, and ``WAIT_TOUCH`` counts the
+bursts that touch a region where ``WAIT_BURST`` counts those that start in it.
+``WAIT_ABORT limit`` reads the ``STATUS`` of each ring written ``ABORT`` since
+the last such wait, back to back, and fails unless it reads ``BUSY`` 0 within
+``limit`` cycles of the access cycle of that ``ABORT``.
+
 ``gen_case.py --abort-after N`` writes ``ABORT`` N cycles after the doorbell,
 and ``--abort-on EVENT[:COUNT][:DELAY]`` DELAY cycles after the COUNT-th burst
 of job 0 in the ``weight`` region (the trits, or one matrix as in
@@ -277,11 +286,11 @@ The log counts the lines (``kv_lines_records``, ``kv_lines_fill``,
 ``kv_lines_untouched`` for lines that kept the fill where allowed,
 ``kv_lines_unknown`` for an empty mask, zero in every generated case, and
 ``kv_lines_record_as_fill``) and the checked beats and bursts
-(``kv_writes_checked``, ``kv_reads_checked``). The 82 tests that use ``--kv``,
-slide, decode or have a bad token or trit passed in the plain build with
-45,554 record lines, 38,648 fill lines, 2,570 lines of aborted or failed jobs
-left at the fill and 45,555 K/V write beats (one before the reset of
-``reset_write``). No record line equalled the fill.
+(``kv_writes_checked``, ``kv_reads_checked``). The 82 tests of release 1.0 that
+use ``--kv``, slide, decode or have a bad token or trit passed in the plain
+build with 45,554 record lines, 38,648 fill lines, 2,570 lines of aborted or
+failed jobs left at the fill and 45,555 K/V write beats (one before the reset
+of ``reset_write``). No record line equalled the fill.
 
 Interrupt, counter and abort checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,13 +368,18 @@ Abort time and drain       Limit of 300 cycles with the idle cycle one late, or 
                                                                                                                  every one tried on the drain
 ``sn_cmd_abort_chk``       Limit of 60 cycles                                                                    ``abort_layer_bp`` fails
 Soak case                  ``soak_s1_012`` with a logit bit, ``busy_cycles`` or a K/V record bit changed         Fail on each
+Two-ring checks            A K/V buffer shrunk, a ``SAVE`` span laid over a written buffer, a fake ring 1 job    Fail on each
+                           that owns another job's buffers, an abort bound of 5 cycles, a layer-switching job
+                           relabelled, or logits rows relabelled as token writes
+Ring 1 hand cases          One expected value wrong, in three copies                                             Fail in each
 =========================  ====================================================================================  ========================================================
 
 Tests by feature
 ----------------
 
-The top-level list holds 418 tests, grouped below by the feature they aim at,
-although every test also runs the scoreboard, strobe, K/V and bus checks
+The top-level list holds the 418 tests of release 1.0, 40 tests of two
+sessions and 10 of the ring 1 registers, grouped below by the feature they aim
+at, although every test also runs the scoreboard, strobe, K/V and bus checks
 above. A trailing ``*`` stands for a family of names.
 
 ==========================  ================================================================================================================
@@ -405,6 +419,9 @@ Interrupts and counters     ``irq_race_done``, ``irq_race_error``, ``err_log_rac
 Aborts                      ``abort_*``, ``audit_abort_*``
 Requests that meet          ``meet_*``
 Deep narrow jobs            ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128``, ``soak_s2_198``
+Two sessions                ``pair_*`` (mixed modes, faults, aborts and a reset), ``switch_doorbell_down_*``,
+                            ``ring0_save_unmapped``, ``ring0_reserved_junk``
+Ring 1 registers            ``ring1_*``, ``rings_doorbell_pair*``, ``tb_stub_rings``
 ==========================  ================================================================================================================
 
 Faults with the cache
@@ -474,10 +491,11 @@ spill (``abort_att_spill``). ``abort_status_slverr`` and
 four cycles after the response with ABORTED and ``RING_ERR``.
 ``audit_reset_abort_drain`` resets the engine mid-drain.
 
-``run_top.py -k abort`` selects 189 tests. With seed 1 the longest time to
-idle is 536 cycles (``abort_on_kv_spill_gaps``, 16 reads and 4 writes open),
-the shortest 18 (``abort_on_attention``), and the sweeps at most 316. 107 of
-them check ``BUSY`` and ``CNT_CYCLES`` exactly, through ``+counter_check`` or
+``run_top.py -k abort`` selects 200 tests, 189 of release 1.0 and 11 with two
+rings. In the 189, with seed 1, the longest time to idle is 536 cycles
+(``abort_on_kv_spill_gaps``, 16 reads and 4 writes open), the shortest 18
+(``abort_on_attention``), and the sweeps at most 316. 107 of them check
+``BUSY`` and ``CNT_CYCLES`` exactly, through ``+counter_check`` or
 ``+cycle_check``. The aborted job added 684 cycles to ``CNT_BUSY`` in
 ``abort_layer`` and none in ``abort_early``.
 
@@ -508,13 +526,138 @@ of ``kv_aw_stall_p15`` slides in its last step, ``kv_next_block_spill`` stores
 the next 64-row block beside a held spill at C of 128, 160 and 256, and
 ``kv_att_spill`` runs attention beside one.
 
+Two sessions
+~~~~~~~~~~~~
+
+A two-ring case comes from the same generator. ``--ring1-jobs`` and the other
+``--ring1-`` options put jobs on ring 1, each on ring 0's model or on a model
+of its own (``--ring1-model``, ``--ring1-shape``), and ``--layer-switch`` sets
+``LAYER_SWITCH`` of each ring. Every job gets buffers of its own, and a job
+with layer switching also gets a save area. The model runs each job alone, so
+the expected memory holds however the engine interleaves the rings. The save
+area is private to the engine, and only the guard line after it is compared.
+The host program enables both rings, writes ring 1's doorbell some cycles
+after ring 0's (``--ring1-doorbell``, negative for ring 1 first) or after a bus
+event of ring 0's first job (``--ring1-doorbell-on``), and waits for both rings
+with ``WAIT_IDLE``. ``test_sessions.py`` checks these cases in the model, and
+``make model-test`` passed 157 tests with it.
+
+The testbench gives a data burst to the ring whose job owns the buffer it
+touches: tokens, random words, logits, K/V records, a save area, or an image
+that only that ring's jobs read. On top of the checks of release 1.0 it fails
+a test on the following:
+
+- a data burst of one ring while the other ring has a data burst open
+- a strobed write byte outside the generated tokens, logits rows, K/V records
+  and status blocks of every job and the save areas of jobs with layer
+  switching
+- a burst that touches the span at the ``SAVE`` field of a job without layer
+  switching, up to the first mapped byte
+- a status block issued while a data write of its own ring is unanswered
+  (writes of the other ring do not count)
+- a session that goes on past a boundary while the other ring has a job
+  waiting (the turn check)
+
+The turn check sees a boundary at the token write of a step, at the write that
+ends a scoring window, at a save write and at a status write. For a job with
+layer switching it also follows the trit and norm weight reads, so reading a
+second layer in one turn while the other ring waits fails. A job counts as
+waiting from the last beat of its descriptor read, and a boundary is checked
+only if the job had waited 200 cycles or more by then, because the interface
+specification lets a job that becomes ready later wait for the next boundary
+(Where requests meet, Two rings). Reads of an image that jobs of both rings run
+could belong to either session, so they are left out of the ownership and turn
+checks.
+
+The eight mixed-mode ``pair_`` tests and the two-ring soak draws run under
+``+busy_check`` (Limits of the checks, Cycle model of ring 0), which compares
+``CNT_BUSY`` with the model's count for the jobs of both rings and keeps the
+range check of ``CNT_BITLINEAR``. The log gives ``session_bursts_ring0``,
+``session_bursts_ring1`` and ``session_turns``.
+
+The mixed-mode tests run greedy beside sampled generation (also under
+backpressure), scoring beside cached decode, two sliding cached jobs, two
+models, ring 1 switching at step ends only, a job that starts while the other
+is parked, and rings of three jobs. They use the reference shape at C = 16 or
+L = 2, H = 1, F = 48, V = 68 and C = 8.
+
+The ``switch_doorbell_down_*`` tests cover row 25 of the design review. Both
+rings run cached decode with layer switching, and ring 1's doorbell comes 0,
+500, 900, 915, 930, 945 and 1,000 cycles after ring 0's first read of the down
+matrix of layer 1. The finer steps fall where ring 1's job becomes ready around
+ring 0's boundary before layer 2, about 930 cycles after that read. A job run
+on the other session's prefetched weights would give wrong logits, a deadlock
+on the panel buffers would stop at the cycle watchdog, and ``a_swap_empty``
+checks the weight path at every swap. For row 26 ring 0 runs without layer
+switching beside ring 1 with it. ``ring0_save_unmapped`` points ring 0's
+``SAVE`` at unmapped memory that answers DECERR, and ``ring0_reserved_junk``
+fills bytes 40 to 47 with junk. A touch of the span fails the ``SAVE`` check,
+and in the first test it would also show as a bus error.
+
+Each ``pair_fault_`` test places one fault on the job of one session while the
+other is parked or waiting, and then runs the next job of the faulting ring.
+The faults are a bad trit in ring 1's own model, a bad descriptor and a bad
+token on ring 1, and SLVERR or DECERR on weights, the first table load, a table
+reload, tokens, logits, K/V writes, K/V reads, a save write and a restore read.
+A fault on image reads needs a model that only the faulting ring runs. The
+faulting job's code and detail are exact, and its counts lie in the model's
+range where the bus timing decides the step of the fault. Every other job must
+equal its run alone.
+
+The ``pair_abort_`` tests abort the running job of each ring, a parked job of
+each ring, a job waiting to start, both rings in back-to-back writes, and each
+step of a switch. These are the outgoing ring in its save writes
+(``pair_abort_in_save``, with ``+b_delay=40``), the incoming ring in its table
+reads and in its restore reads (``pair_abort_in_tables``,
+``pair_abort_in_restore`` at 150 cycles of read latency) and the parked ring
+while the other's tables load (``pair_abort_parked_in_tables``).
+``WAIT_ABORT`` checks the 2,000-cycle bound of each aborted ring (``METRIC
+abort_ring0_cycles``, ``abort_ring1_cycles``), and the program then enables
+the ring again and checks its next job in full. ``pair_reset_mid`` resets the
+engine at cycle 12,000 with both rings busy and runs the whole program again,
+with a ring 1 read in the first cycle after reset.
+
+Of the rules under Two rings in the interface specification, doorbells of both
+rings in one cycle and ``LAYER_SWITCH`` written while a job runs are reached in
+the ``cmd`` unit test. At the top level the doorbells come in back-to-back
+writes (``rings_doorbell_pair``). An error of one ring while the log holds the
+other's is tested in ``ring1_irq``. A fault while the other ring's descriptor
+read or status write is open rests on ``a_ring_rd_clear_at_flush`` and
+``a_ring_wr_clear_at_flush`` of ``sn_dma_chk`` in every test. No test runs two
+sessions with overlapping buffers, and both rings completing in one cycle is
+reached only in the ``csr`` unit test (Limits of the checks). The two-session
+block of the list takes about 213 s of CPU.
+
+Ring 1 registers
+~~~~~~~~~~~~~~~~
+
+The ring 1 register cases are hand-written. Most run zero descriptors, which
+end with BAD_DESCRIPTOR after the descriptor read, so that the register rules
+can be tried while a ring is busy. ``+max_rd_bytes`` and ``+max_wr_bytes``
+bound their traffic.
+
+``ring1_regs`` reads the reset values and tries the access rules of ring 1
+alone and beside a busy ring 0, with 150 cycles of read latency to keep a zero
+descriptor busy. ``ring1_irq`` covers ``ERROR1``, the enable and
+write-1-to-clear of each bit, and the ``RING`` bit and slot of the error log
+with an error of the other ring already logged. ``rings_doorbell_pair`` writes
+the doorbells of both rings back to back, three slots each and then across the
+wrap, and its ``_bp`` form adds backpressure and latency. ``ring1_abort_idle``
+checks that ``ABORT`` of an idle ring clears only its own ``ENABLE``, also
+while the other ring runs, and that ``LAYER_SWITCH`` reads back per ring.
+``ring1_reset_mid`` resets the engine while both rings read descriptors and in
+mid-job on ring 1, with a ring 1 read in the first cycle after each reset. Its
+three other forms reset again with ``+reset_at`` or ``+reset_at_write``, the
+last with ring 0's second status write on the bus. ``tb_stub_rings`` checks the
+testbench itself against the stub engine with one slot on each ring.
+
 Requests that meet
 ------------------
 
 The table names the test of every rule of the interface specification (Where
 requests meet) that a test reaches. The ``meet_`` tests cover the rules that
 no other test reaches. Rules that no test reaches are listed under Limits of
-the checks.
+the checks, and the rules of two rings under Tests by feature (Two sessions).
 
 =======================================  ==============================================================  ==============================================================
 Section of the interface specification   Requests that meet                                              Test
@@ -612,6 +755,32 @@ The ``mm`` watchdog is 5 million cycles (``dv/unit/mm/plusargs.txt``), since
 its seeds end near 154,000 cycles and a hang must stop well inside the 900 s
 of a mutant run.
 
+The two-session change added cases to five of these tests. The ``csr`` test
+checks both rings against a reference model of the register block over 30,000
+random accesses, completions of both rings in one cycle included. It passed at
+the default seed, seeds 2 and 3 and 12 more seeds. The ``dma`` test runs the
+ring clients beside job traffic and checks ring errors mixed with job errors to
+the cycle. Under full job traffic with a 150-cycle memory its slowest ring
+transfer took 260 cycles for a read and 176 for a write against the limit of
+450, and the read stream still gave 0.998 beats per cycle.
+
+The ``spm`` test saves and restores X rows at H of 1, 2, 3, 4 and 16, for one
+row, row 0, the last row and runs of 8, 24 and 64 rows. It compares each save
+image with a packing written apart from the RTL and restores over rows that
+were overwritten. Backpressure, latencies of 3 to 30 cycles, a flush in
+mid-save and in mid-restore and a restore that meets a bus error are also run.
+Four rows at H = 16 took 330 cycles to save and 338 to restore. The ``mm``
+test checks that ``panels_empty`` and ``tile_empty`` agree with the state of
+``sn_wld`` and ``sn_tmx`` and are high again after a flush.
+
+The ``cmd`` test covers the ring clients, ring 1 alone in every mode, and a
+bad descriptor and a failed fetch on ring 1 while ring 0 runs. Doorbells of
+both rings in one cycle, with shared and with different tables, are checked
+against the exact operation stream, and layer switching against the exact
+sequence of ``OP_SAVE`` and ``OP_RESTORE``. An ``ABORT`` of a parked ring 1
+job completed in 886 cycles, and ``LAYER_SWITCH`` is cleared and set in the
+first busy cycle of a job without changing how it switches.
+
 Coverage
 --------
 
@@ -634,24 +803,24 @@ point of ``dv/coverage/cover_points.txt`` never hit. The cover points are
 - spill, fill, a flush in mid-operation, DECERR and SLVERR
 
 ``make coverage-report``, which CI runs, applies the same merge and checks to
-the data of ``make test COVERAGE=1``. On this tree's RTL it reported 97.8% of
-3,799 lines and 96.4% of 1,857 branches, with no exclusions and 24 of 24 cover
-points hit. Verilator 5.052 records no hits on case items in functions
+the data of ``make test COVERAGE=1``. On the release 1.0 RTL it reported
+97.8% of 3,799 lines and 96.4% of 1,857 branches, with no exclusions and 24 of
+24 cover points hit. Verilator 5.052 records no hits on case items in functions
 evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
 ``sn_spm`` and ``sn_ffn`` count as missed although they run.
 
 Formal
 ------
 
-``make formal`` runs every task of ``dv/formal/*.sby`` and every planted bug
-of ``dv/formal/planted.tsv`` through ``dv/formal/run.py all``, in one pool of
+``make formal`` runs every task of ``dv/formal/*.sby`` and every planted bug of
+``dv/formal/planted.tsv`` through ``dv/formal/run.py all``, in one pool of
 ``FORMAL_JOBS`` jobs with 900 s per job. A task passes only on PASS, and a
 planted bug, applied to a copy of ``rtl`` and ``dv``, only if its task ends
 FAIL with a counterexample. The divider comparison (``formal-sim``) and the
 start check of the job loop proofs (``formal-start``) run in simulation beside
 the pool, and ``make formal-prove`` and ``make formal-planted`` run either
 half. Every proved property is also an assertion in a bound checker, so every
-test that contains the unit checks it too. In the CI run of this tree's RTL
+test that contains the unit checks it too. In the CI run of the release 1.0 RTL
 all 43 tasks passed, all 24 planted bugs were caught, and ``formal-sim`` and
 ``formal-start`` passed.
 
@@ -950,7 +1119,7 @@ prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The decode
 figure is the difference between a job of one step and one of two with the
 same seed and cached prefill, so it holds the second step alone. It is taken
 after a prompt of 8 tokens or of 255 (a full window of 256 that still reuses
-the cache). All seven jobs ran on this tree's RTL.
+the cache). The figures below come from the release 1.0 RTL.
 
 =======================================================  ============  ===================================================
 Figure                                                   Target        Measured
@@ -1003,9 +1172,10 @@ scoring jobs give the maximum image a smaller C, with windows ending at 64 and
 80 (C = 64) and at 16, 24 and 32 (C = 16).
 
 ``make accept JOBS=2`` passed all 20 tests in 2 hours 42 minutes, on RTL that
-differs from this tree's only in the layout-only parameters that ffn, nrm, rnd
-and head have since gained and in the move of the head post-processing into
-``sn_head_post`` (Equivalence of the later RTL). The table gives the cycles of each test's last job and its minutes.
+differs from the release 1.0 RTL only in the layout-only parameters that ffn,
+nrm, rnd and head have since gained and in the move of the head post-processing
+into ``sn_head_post`` (Equivalence of the later RTL). The table gives the
+cycles of each test's last job and its minutes.
 
 ============================  ==========  =======  =======================  ==========  =======
 Test                          Cycles      Minutes  Test                     Cycles      Minutes
@@ -1042,20 +1212,33 @@ gaps, read latency of 1 to 150 cycles with jitter, B delays, AW holds, random
 IDs), resets in mid-traffic (one test in twelve), moved buffers, junk bits and
 the ``stress`` profile are drawn per test.
 
-Seeds 1, 2 and 3 ran 100, 250 and 200 tests with ``JOBS=2``, and all 550
-passed. They held 648 jobs, every one ending OK in the model, and covered
-every H and L, F from 16 to 1376, V from 68 to 8136 and C from 2 to 256, with
-P_ROPE above C in 256 tests and P up to 62,536. 113 ran on the cut build, 216
-set ``KV_EN``, 66 were rings, 277 slid the window, 42 reset the engine and 360
-had backpressure. Seeds 1 and 3 ran with an interrupt wait shorter than this
-tree's, and seed 2 with this tree's wait, reaching 0.52 of it at most. Four
-seed 2 tests are deep narrow jobs (10 to 12 layers, one or two heads) that
-spend their time mostly in the per-layer terms of the wait, and they are in
-the top-level list as ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128`` and
-``soak_s2_198``. Seeds 11, 12 and 13 ran 450, 450 and 300 tests with
-``JOBS=2``, and all 1,200 passed. They ran on RTL that differs from this
-tree's only in the layout-only parameters of ffn, nrm, rnd and head and in the
-move of the head post-processing into ``sn_head_post`` (Reduced sizes). They held 1,430 jobs,
+About one draw in four puts jobs on both rings instead. These draws come from a
+generator of their own, so the one-ring draws that remain keep the arguments
+they had under the same seed. Each ring gets one or two jobs in any mode, ring
+1 runs ring 0's model or, in 40% of the draws, a model of its own with a shape
+drawn apart, and each ring's ``LAYER_SWITCH`` is drawn. Ring 1's doorbell comes
+with ring 0's, before it, after a delay or on a bus event of ring 0's first
+job, and a ring 0 without layer switching sometimes gets junk or an unmapped
+``SAVE``. The two-ring draws run under ``+busy_check``, because
+``+counter_check`` models the cycles of ring 0 alone. The two-ring draws of
+seeds 1 to 4, 30 tests in all, passed on the two-session RTL. No long soak of
+the two-session RTL has been run.
+
+The results below ran on the release 1.0 RTL, before the two-ring draws. Seeds
+1, 2 and 3 ran 100, 250 and 200 tests with ``JOBS=2``, and all 550 passed. They
+held 648 jobs, every one ending OK in the model, and covered every H and L, F
+from 16 to 1376, V from 68 to 8136 and C from 2 to 256, with P_ROPE above C in
+256 tests and P up to 62,536. 113 ran on the cut build, 216 set ``KV_EN``, 66
+were rings, 277 slid the window, 42 reset the engine and 360 had backpressure.
+Seeds 1 and 3 ran with an interrupt wait shorter than the present one, and seed
+2 with the present wait, reaching 0.52 of it at most. Four seed 2 tests are
+deep narrow jobs (10 to 12 layers, one or two heads) that spend their time
+mostly in the per-layer terms of the wait, and they are in the top-level list
+as ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128`` and ``soak_s2_198``. Seeds
+11, 12 and 13 ran 450, 450 and 300 tests with ``JOBS=2``, and all 1,200 passed.
+They ran on RTL that differs from the release 1.0 RTL only in the layout-only
+parameters of ffn, nrm, rnd and head and in the move of the head
+post-processing into ``sn_head_post`` (Reduced sizes). They held 1,430 jobs,
 every one ending OK in the model, and covered every H and L with P up to
 63,203. 255 ran on the cut build, 415 set ``KV_EN``, 150 were rings and 73
 reset the engine, and the slowest reached 0.50 of its interrupt wait.
@@ -1092,7 +1275,7 @@ whole log of a failed stage is printed at the end. A stand-in ``make`` that
 failed ``make lint``, ``make formal`` or ``make coverage-report`` made the run
 exit with 1 and name that stage, while the other stages ran to their end.
 
-The clean run of this tree took 15 minutes and 100 CPU minutes (user plus
+The clean run of release 1.0 took 15 minutes and 100 CPU minutes (user plus
 system) on an idle machine with 8 cores and 22 GB available, from a fresh clone
 with an empty HOME and only Debian's ``python3`` (3.13) on the PATH, inside the
 targets of 30 minutes and 160 CPU minutes. Every stage passed: lint in under a
@@ -1121,8 +1304,8 @@ buffer and norm weights stay on macros in the cut build. ``memory_collect``
 counts 19,584 flop bits in the wrapper and 171 macros in the full build, and
 15,572 and 89 in the cut build.
 
-``make synth`` of the full build ran on RTL that differs from this tree's RTL
-only in checker files and in the layout-only parameters of ``sn_wld``
+``make synth`` of the full build ran on RTL that differs from the release 1.0
+RTL only in checker files and in the layout-only parameters of ``sn_wld``
 (``BUILT_BANKS``, ``TBL_DEPTH``) and ``sn_spm`` (``AMAX_SLOTS``), whose
 defaults build the synthesized logic in a generate branch of its own, and in
 the later changes to ffn, nrm, rnd and head that the next section covers. It met
@@ -1182,8 +1365,8 @@ compared signal equal for ``sn_ffn`` (19,423) and ``sn_nrm`` (17,529), and for
 be modelled as flops because its instance moved into a generate branch, 18,832
 signals were proved and 314 were left unproven, and the run on the whole of
 ``sn_head`` did not end within the time it was given. These runs are not part
-of ``make formal``. ``make perf`` ran again on this tree and gave the same
-counters as before in all seven jobs.
+of ``make formal``. ``make perf`` ran again on the release 1.0 RTL and gave
+the same counters as before in all seven jobs.
 
 Unit layout
 -----------
@@ -1236,7 +1419,7 @@ before and after the move equal at the product parameters. The run is not part
 of ``make formal``.
 
 The sizes below are the flow's synthesis statistics at the layout sizes, on
-this tree.
+the release 1.0 RTL.
 
 ===========  ============================================================  ======  =====  ======
 Unit         Layout parameters                                             Cells   Flops  Macros
@@ -1308,13 +1491,13 @@ Layout results
 Slack is in ps after detailed route at the 2,220 ps clock, and DRC counts the
 router's violations. Every piece of the table passes, with every net routed and
 a tap in every row. The csr, cmd and dma runs were made on earlier commits
-whose RTL of those units is the same as this tree's, and the others on this
-tree's RTL of the unit. Peak memory is the largest resident size of the run
-(``/usr/bin/time``), and the runs used three route threads but head_post, which
-used two. Each run shared the machine with other checks, and the last eight
-ran two or three at a time. head_sample and att run at a core utilization of
-20%, because their exponent table is a 2,048 by 39 macro, 166.6 um tall, which
-does not fit the 133 um core that 40% gives.
+whose RTL of those units is the same as in release 1.0, and the others on the
+release 1.0 RTL of the unit. Peak memory is the largest resident size of the
+run (``/usr/bin/time``), and the runs used three route threads but head_post,
+which used two. Each run shared the machine with other checks, and the last
+eight ran two or three at a time. head_sample and att run at a core utilization
+of 20%, because their exponent table is a 2,048 by 39 macro, 166.6 um tall,
+which does not fit the 133 um core that 40% gives.
 
 ===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
 Unit         Size laid out                                 Cells   WC setup  WC hold  BC setup  BC hold  DRC  Wall time     Peak memory
@@ -1384,9 +1567,9 @@ step cannot read. At the layout sizes only ``sn_csr`` has pairs, because it
 answers APB without wait states, so ``prdata`` and ``pslverr`` are decoded from
 the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
 ``sn_cmd``. These pairs are listed with the time left between the APB and unit
-budgets (888 ps and 444 ps). Every other unit boundary is registered. On this
-tree the check passed for every unit of the table below, with no pair, each
-at its present size.
+budgets (888 ps and 444 ps). Every other unit boundary is registered. On the
+release 1.0 RTL the check passed for every unit of the table below, with no
+pair, each at its present size.
 
 Netlist X check
 ~~~~~~~~~~~~~~~
@@ -1396,10 +1579,11 @@ from X in Icarus with the ASAP7 cell models (``syn/pnr/xcheck.py``), holds
 reset for 8 cycles and then checks for 32 cycles that every control output (a
 name ending in valid, ready, last, err, done, flush and the like) is known. The
 RTL gates flags from queues or registers without reset with their valid, so
-that no unknown value leaves a unit. The runs of this tree used the unit's own
-synth step on 2 cores, and the times include synthesis except for head_post,
-whose synthesis was already there. csr, cmd, dma, rnd_vdiv and nrm_scale passed
-on earlier commits and were not run again on this tree.
+that no unknown value leaves a unit. The runs on the release 1.0 RTL used the
+unit's own synth step on 2 cores, and the times include synthesis except for
+head_post, whose synthesis was already there. csr, cmd, dma, rnd_vdiv and
+nrm_scale passed on earlier commits and were not run again on the release 1.0
+RTL.
 
 ===========  ======  ===============  =====  ======
 Unit         Cells   Outputs checked  Time   Result
@@ -1466,19 +1650,19 @@ one Verilator run (``GATE_ONE_RUN`` in ``syn/pnr.mk``), which peaks at 7.2 GB.
 As hierarchical blocks, the dot array's own run was killed for memory at 3.8 GB
 while the first run still held 3.4 GB.
 
-The csr, spm, att and tmx netlists were synthesized from this tree's RTL of
-the unit, the spm netlist with ``sn_spm_arb`` inside it. The cmd, dma, nrm, rope,
-rnd, wld and ffn netlists come from earlier commits whose RTL of that unit is
-the same as this tree's, except that ``sn_wld``, ``sn_ffn``, ``sn_nrm`` and
-``sn_rnd`` have since gained layout-only parameters whose defaults leave their
-logic as it was.
-Times are wall times on a loaded machine. Synthesis is the stock synth step
-with 2 cores, and the build, compiled at ``-O0`` (``GATE_VFLAGS``), is
-Verilator's own time for the whole top, most of it in Verilator's own
-conversion above about 100,000 cells. Cells are standard cells, with macros in
-parentheses, and the att build time is an upper figure because two of its
-block builds ran twice at once under ``make -j 2``. head has no result
-on this tree's RTL (Limits of the checks, Netlist checks per unit).
+The csr, spm, att and tmx netlists were synthesized from the release 1.0 RTL of
+the unit, the spm netlist with ``sn_spm_arb`` inside it. The cmd, dma, nrm,
+rope, rnd, wld and ffn netlists come from earlier commits whose RTL of that
+unit is the same as in release 1.0, except that ``sn_wld``, ``sn_ffn``,
+``sn_nrm`` and ``sn_rnd`` have since gained layout-only parameters whose
+defaults leave their logic as it was. Times are wall times on a loaded machine.
+Synthesis is the stock synth step with 2 cores, and the build, compiled at
+``-O0`` (``GATE_VFLAGS``), is Verilator's own time for the whole top, most of
+it in Verilator's own conversion above about 100,000 cells. Cells are standard
+cells, with macros in parentheses, and the att build time is an upper figure
+because two of its block builds ran twice at once under ``make -j 2``. head has
+no result on the release 1.0 RTL (Limits of the checks, Netlist checks per
+unit).
 
 ====  ============  ============  =======  ============  ========  ======
 Unit  Cells         Synthesis     Build    Peak memory   Test run  Result
@@ -1504,21 +1688,22 @@ Each subsection gives a limit of the checks above and what covers it instead.
 Clock after layout
 ~~~~~~~~~~~~~~~~~~
 
-The 450 MHz figure of the whole engine holds after synthesis, with +192.3 ps
-at the WC corner (Synthesis). After layout every unit is timed, but each alone
-at its layout size with half the cycle at its interface ports, or the delay of
-a flop output where a split block's input comes straight from a flop. No
-layout of the whole engine was run, so paths across unit boundaries and the
-clock tree of the whole engine are timed only after synthesis.
+The 450 MHz figure of the whole engine held after synthesis of the release 1.0
+RTL, with +192.3 ps at the WC corner (Synthesis). After layout every unit is
+timed, but each alone at its layout size with half the cycle at its interface
+ports, or the delay of a flop output where a split block's input comes straight
+from a flop. No layout of the whole engine was run, so paths across unit
+boundaries and the clock tree of the whole engine are timed only after
+synthesis.
 
 Place and route
 ~~~~~~~~~~~~~~~
 
-``make pnr`` passes for all 18 pieces of the unit list. The six blocks laid
-out apart from their parents and the reduced sizes leave paths that no layout
-holds (Layout sizes). A layout of about 20,000 to 28,000 cells peaks at 7 to
-12 GB with three route threads, so two run side by side only when nothing else
-large runs.
+``make pnr`` passed for all 18 pieces of the unit list on the release 1.0 RTL.
+The six blocks laid out apart from their parents and the reduced sizes leave
+paths that no layout holds (Layout sizes). A layout of about 20,000 to 28,000
+cells peaks at 7 to 12 GB with three route threads, so two run side by side
+only when nothing else large runs.
 
 Layout sizes
 ~~~~~~~~~~~~
@@ -1562,15 +1747,14 @@ Netlist checks per unit
 
 ``make pnr-ports`` and ``make pnr-xcheck`` see each unit alone, so a path or an
 unknown value that crosses two units is not seen, and ``make gate-test``
-reaches only the paths of ``gate_ref_p8``. head has no gate-test result on this
-tree's RTL, because its last run used RTL that differs in the reset of the best
-token index. The wrapper's
-shadow mode, which compares the netlist's outputs with the RTL's, misses a flop
-ordering fault and skips an output that never agreed at the start, so
-``--trace`` with ``--rtl`` is used instead. The stamp does not cover a new
-release of the flow, its tools or the platform, or a flow variable that the
-config does not set, so after such a change the unit's folders under
-``build/pnr`` must be removed by hand.
+reaches only the paths of ``gate_ref_p8``. head has no gate-test result on the
+release 1.0 RTL, because its last run used RTL that differs in the reset of the
+best token index. The wrapper's shadow mode, which compares the netlist's
+outputs with the RTL's, misses a flop ordering fault and skips an output that
+never agreed at the start, so ``--trace`` with ``--rtl`` is used instead. The
+stamp does not cover a new release of the flow, its tools or the platform, or a
+flow variable that the config does not set, so after such a change the unit's
+folders under ``build/pnr`` must be removed by hand.
 
 RMSNorm at D other than 128
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1730,3 +1914,66 @@ specification leaves free (``abort_after_job_end`` accepts either).
 ``--abort-after`` places the ``ABORT`` by a cycle count from the doorbell, so
 a change in the timing of the job can move it out of the window without
 failing the test. The outcome of each run is in its log.
+
+Cycle model of ring 0
+~~~~~~~~~~~~~~~~~~~~~
+
+``+cycle_check`` and ``+counter_check`` keep their copy of the registers for
+ring 0 alone, and once ring 1 is in use the abort check of the testbench counts
+only ring 0's reads and drops its ``irq`` rule. The two-ring tests use
+``+busy_check`` instead, so ``STATUS1``, ``RING1_HEAD``, ``CNT_CYCLES`` and
+``irq`` are not checked to the cycle while both rings run. The ``csr`` unit
+test checks the register rules of both rings against its reference model.
+
+Both rings completing in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Completions of both rings on the same edge, where both heads advance and the
+log takes ring 0's error, are reached only in the ``csr`` unit test.
+
+ABORT of both rings
+~~~~~~~~~~~~~~~~~~~
+
+Each ring has its own ``CTRL``, so an ``ABORT`` of both rings is two
+back-to-back APB writes, as in ``pair_abort_both``, and the two abort pulses
+never come in one cycle. While the other ring is busy, ``sn_cmd_abort_chk``
+checks that the aborted ring completes in time with its status write but not
+that the bus is empty, because the other session's traffic shares it.
+
+Turn check
+~~~~~~~~~~
+
+With a model that both rings run, the turn check sees a session go on past
+its boundary only at the next burst to that session's own buffers, because it
+cannot place the weight and table reads. A job counts as waiting only once 200
+cycles have passed since the last beat of its descriptor read, so the ports
+check nothing for a job that becomes ready closer to a boundary, where the
+interface specification leaves the choice free. ``a_turns_alternate`` checks
+the decision at every boundary inside ``sn_cmd``.
+
+Session properties of ``sn_cmd``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``a_turns_alternate``, ``a_switch_ops_only`` with its checks of the operation
+kinds, ``a_swap_empty`` and ``a_parked_stable`` in ``sn_cmd_chk`` are
+concurrent assertions checked in every simulation that contains ``sn_cmd``.
+No formal task proves them, so they hold only for the traffic of the tests.
+
+Performance of two sessions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No performance figure of the two-session engine has been measured. This
+includes the cost of a switch between two sessions in cached decode, the
+decode time of a pair of sessions and the array busy share of a prefill beside
+a second session. Row 27 of the design review gives how the switch cost is to
+be measured.
+
+Results of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make accept``, ``make synth``, ``make pnr``, ``make pnr-ports``,
+``make pnr-xcheck``, ``make gate-test``, the equivalence runs and soak seeds
+1, 2, 3, 11, 12 and 13 were not run again on the two-session RTL, so their
+figures above are those of the release 1.0 RTL. The change touched the RTL of
+csr, cmd, dma, spm, wld, tmx and the top, and the shared package and
+interfaces.

@@ -1,29 +1,9 @@
-// Turn scheduler and session switch.
-// One session holds the units at a time (held, run_sel). A session is waiting
-// when its walker has a checked descriptor not yet started or its job is
-// parked. When the units are free we start or resume a waiting job at once,
-// ring 0 first. At a boundary of the running session (a step or window end
-// asked by its sn_cmd_job, or a layer end asked by sn_cmd_layer) we switch if
-// the other session is waiting and go on otherwise, in the same cycle.
-//
-// A switch runs, with out the running session and in the other one:
-//   DRAIN    every read returned, every write answered, no panel or tile left
-//   SAVE     at a layer boundary, OP_SAVE of out's live X rows in blocks of at
-//            most 64 rows, then every write response
-//   SWAP     in takes the units. A job not yet started starts here, as in 1.0
-//   SHAPE    job_t derived again from in's descriptor
-//   TBL      OP_TBL_JOB when the tables on chip belong to another model
-//   RESTORE  at a layer boundary, OP_RESTORE of in's X rows
-//   RESUME   in's layer loop or job loop goes on from where it parked
-// A parked job that gets the units while they are free runs SHAPE to RESUME.
-// A fault of out before SWAP ends out's job (its owner drain follows) and in
-// gets the units when they are free. If in goes away before SWAP, out goes
-// on from its boundary (BACK), its X rows and tables still on chip. A fault
-// of in after SWAP ends in's job and leaves out parked for the next turn.
-//
-// The table tag names the model of the tables on chip. Any OP_TBL_JOB that
-// is taken clears it, and its completion sets it to the loading session's
-// IMAGE, L, H, F, V and P_ROPE.
+// Turn scheduler and session switch. One session holds the units at a time,
+// and when they are free we start or resume a waiting job at once, ring 0
+// first. At a boundary of the running session we switch if the other session
+// is waiting and answer go otherwise, in the same cycle. A switch drains,
+// saves the outgoing X rows at a layer boundary, swaps, derives the shape,
+// reloads the tables on a tag miss, restores the incoming rows and resumes.
 module sn_cmd_sched
   import sn_pkg::*;
 #(
