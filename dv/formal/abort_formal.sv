@@ -74,6 +74,7 @@ module abort_formal
   localparam logic [ADDR_W-1:0] WRITE_FLOOR = IN_LOOP ? ADDR_W'(32'h0000_1000) : '0;
 
   sn_ring_if ring ();
+  sn_ring_if ring1 ();
   sn_perf_if perf ();
   sn_job_if job_bus ();
   sn_dma_ctl_if dma_ctl ();
@@ -92,6 +93,8 @@ module abort_formal
   sn_dma_wr_if wr_cmd ();
   sn_dma_wr_if wr_head ();
   sn_dma_wr_if wr_spm ();
+  sn_dma_rd_if rd_ring ();
+  sn_dma_wr_if wr_ring ();
 
   logic [3:0] m_axi_awid;
   logic [31:0] m_axi_awaddr;
@@ -146,12 +149,15 @@ module abort_formal
   ) u_cmd (
       .clk(clk),
       .rst_n(rst_n),
-      .ring(ring.cmd),
+      .ring0(ring.cmd),
+      .ring1(ring1.cmd),
       .perf(perf.cmd),
       .job(job_bus.cmd),
       .dma_ctl(dma_ctl.cmd),
       .dma_rd(rd_cmd.client),
       .dma_wr(wr_cmd.client),
+      .dma_rd_ring(rd_ring.client),
+      .dma_wr_ring(wr_ring.client),
       .op_wld(op_wld.cmd),
       .op_tmx(op_tmx.cmd),
       .op_nrm(op_nrm.cmd),
@@ -204,9 +210,11 @@ module abort_formal
       .rd_wld(rd_wld.dma),
       .rd_head(rd_head.dma),
       .rd_spm(rd_spm.dma),
+      .rd_ring(rd_ring.dma),
       .wr_cmd(wr_cmd.dma),
       .wr_head(wr_head.dma),
-      .wr_spm(wr_spm.dma)
+      .wr_spm(wr_spm.dma),
+      .wr_ring(wr_ring.dma)
   );
 
   abort_slave #(
@@ -282,8 +290,11 @@ module abort_formal
     end
   end
 
-  // Free units
+  // Free units. The empty flags of wld and tmx follow their models and
+  // matter only to a session switch.
   assign flush = job_bus.flush;
+  assign job_bus.panels_empty = !unit_active[0];
+  assign job_bus.tile_empty = !unit_active[1];
 
   abort_unit #(
       .DONE_WAIT(DONE_WAIT)
@@ -435,11 +446,21 @@ module abort_formal
 
   // Ring registers as sn_csr keeps them
   assign ring.enable = ring_enable;
+  assign ring.layer_switch = 1'b0;
   assign ring.base = ring_base;
   assign ring.size = '0;
   assign ring.head = ring_head;
   assign ring.tail = ring_tail;
   assign ring.abort = ring_abort;
+
+  // Ring 1 stays disabled, so ring 0 holds the units for every job
+  assign ring1.enable = 1'b0;
+  assign ring1.layer_switch = 1'b0;
+  assign ring1.base = '0;
+  assign ring1.size = '0;
+  assign ring1.head = '0;
+  assign ring1.tail = '0;
+  assign ring1.abort = 1'b0;
 
   // Reset in the first cycle only, the ring base fixed and the head held
   // while a job runs
@@ -457,14 +478,13 @@ module abort_formal
 
   assume property (@(posedge clk) rst_n == started);
 
-  // An abort before the last descriptor beat hangs the ring, because the
-  // flush drops the fetch that R_FETCH_DATA waits for. We keep such aborts
-  // out here and show the hang in the fetch task.
+  // Aborts before the last descriptor beat are left to the fetch task, which
+  // runs with slave waits and a later limit.
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ring.busy) begin
       desc_done <= 1'b0;
-    end else if (rd_cmd.data_valid && rd_cmd.data_last) begin
+    end else if (rd_ring.data_valid && rd_ring.data_last) begin
       desc_done <= 1'b1;
     end
   end

@@ -53,7 +53,7 @@ module cmd_spill_formal
   logic head_valid;
   logic spm_valid;
 
-  // Design under proof
+  // Design under proof, without layer boundaries
   sn_cmd_layer #(
       .FFN_ROWS(FFN_ROWS)
   ) u_layer (
@@ -71,6 +71,13 @@ module cmd_spill_formal
       .logit_addr(logit_addr),
       .rand_word(rand_word),
       .run_done(run_done),
+      .layer_switch(1'b0),
+      .bnd_req(),
+      .bnd_go(1'b1),
+      .bnd_park(1'b0),
+      .park_ctx(),
+      .resume_valid(1'b0),
+      .resume_ctx('0),
       .tok_rd(tok_rd),
       .tok_rd_row(tok_rd_row),
       .tok_rd_valid(tok_rd_valid),
