@@ -803,9 +803,9 @@ point of ``dv/coverage/cover_points.txt`` never hit. The cover points are
 - spill, fill, a flush in mid-operation, DECERR and SLVERR
 
 ``make coverage-report``, which CI runs, applies the same merge and checks to
-the data of ``make test COVERAGE=1``. On the release 1.0 RTL it reported
-97.8% of 3,799 lines and 96.4% of 1,857 branches, with no exclusions and 24 of
-24 cover points hit. Verilator 5.052 records no hits on case items in functions
+the data of ``make test COVERAGE=1``. On the two-session RTL it reported
+97.6% of 4,205 lines and 95.8% of 2,160 branches, with no exclusions and 24 of
+24 cover points hit. The list has no cover points of the two sessions yet. Verilator 5.052 records no hits on case items in functions
 evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
 ``sn_spm`` and ``sn_ffn`` count as missed although they run.
 
@@ -820,9 +820,12 @@ FAIL with a counterexample. The divider comparison (``formal-sim``) and the
 start check of the job loop proofs (``formal-start``) run in simulation beside
 the pool, and ``make formal-prove`` and ``make formal-planted`` run either
 half. Every proved property is also an assertion in a bound checker, so every
-test that contains the unit checks it too. In the CI run of the release 1.0 RTL
-all 43 tasks passed, all 24 planted bugs were caught, and ``formal-sim`` and
-``formal-start`` passed.
+test that contains the unit checks it too. On the two-session RTL all 43
+tasks passed, all 24 planted bugs were caught, and ``formal-sim`` and
+``formal-start`` passed. The ``top`` and ``drain`` abort tasks now run four
+and six steps deeper than in release 1.0, because an abort before the job
+starts ends it without a flush, and the planted bug that keeps the flush in
+the collector is only seen with an abort in the first cycles of the job.
 
 Properties and depths
 ~~~~~~~~~~~~~~~~~~~~~
@@ -853,8 +856,8 @@ Task group           Property                                                   
                      WLAST on the last (``a_w_after_aw``, ``a_w_last``), each B reported once in the cycle after it with the   16 (yices)
                      kind of its burst (``a_b_report``, ``a_report_after_b``), idle only once every B has returned and
                      nothing is buffered (``a_idle``)
-``abort`` ``top``    An abort while busy, in step 12 or 13, is followed by ``ring.complete`` by age 19 (``a_abort_in_time``)   Bounded 34 (abc bmc3)
-``abort`` ``drain``  At every ``ring.complete`` up to step 29 that ends an abort no read or write burst is open and the        Bounded 30 (abc bmc3)
+``abort`` ``top``    An abort while busy, from step 12 on, is followed by ``ring.complete`` by age 19 (``a_abort_in_time``)    Bounded 38 (abc bmc3)
+``abort`` ``drain``  At every ``ring.complete`` up to step 35 that ends an abort no read or write burst is open and the        Bounded 36 (abc bmc3)
                      status write was accepted (``a_abort_drained``), and no AW follows the status write
                      (``a_abort_status_last``)
 ``abort`` ``fetch``  ``a_abort_in_time`` with aborts in the descriptor fetch up to step 12, slave waits 1 and 2, complete by   Bounded 52 (abc bmc3)
@@ -1088,7 +1091,8 @@ simulation past its limit and a failed case generation are runner errors,
 never kills, and each fails ``make mutants``. A row in
 ``dv/mutants/equivalent.txt`` is proved equal to the design with eqy on every
 run instead, and a waiver covers a surviving row only. The table has 31 rows:
-29 killed, 1 proved equivalent and 1 waived.
+29 killed, 1 proved equivalent and 1 waived, on the two-session RTL as on
+release 1.0.
 
 ==========  ==============  ====================================================================================================
 Row         Outcome         Note
@@ -1101,8 +1105,8 @@ Row         Outcome         Note
                             ``draw.py --count 1 --seed 2``
 28          Equivalent      ``(a > n) ? n : a`` and ``(a >= n) ? n : a`` agree when a equals n, proved by eqy
 31          Waived          The reset value of ``complete_ring_err`` in ``sn_cmd_ring`` is never read. ``sn_csr`` samples it
-                            only in ``R_COMPLETE``, which is entered only from ``R_STATUS_WAIT``, where the flop is written
-                            every cycle. The mutated module differs at its own output right after reset, so eqy on the module
+                            only in ``R_COMPLETE``, which is entered only after the status write's response, and the flop
+                            is written in the cycle of that response. The mutated module differs at its own output right after reset, so eqy on the module
                             cannot prove it, and a proof over ``sn_top`` was not run
 32          Killed          Planted by hand, not drawn. ``sn_cmd_layer`` counts a spill as done in the cycle ``sn_spm`` takes
                             it, so the FFN norm and the gate matmul no longer wait for the spill. ``a_ffn_after_spill`` trusts
@@ -1119,7 +1123,8 @@ prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The decode
 figure is the difference between a job of one step and one of two with the
 same seed and cached prefill, so it holds the second step alone. It is taken
 after a prompt of 8 tokens or of 255 (a full window of 256 that still reuses
-the cache). The figures below come from the release 1.0 RTL.
+the cache). All seven jobs ran on the two-session RTL with ring 1 idle and
+gave the same counters as on release 1.0, cycle for cycle.
 
 =======================================================  ============  ===================================================
 Figure                                                   Target        Measured
@@ -1283,6 +1288,14 @@ minute, formal in 8, elaboration in 10 with one read at a time, and the tests
 in 15 (145 model tests, 12 unit testbenches, 418 of 418 top-level tests, the
 coverage figures and the 31 mutant rows). A run on two cores was not measured
 to its end, and its formal stage runs one task at a time.
+
+On the two-session tree ``.ci/run`` passed with an empty HOME on a machine
+that was also running other builds, in 40 minutes of wall time and 198 CPU
+minutes. Every stage passed: lint in 1 minute, formal in 19 (43 of 43 tasks,
+24 of 24 planted bugs), elaboration in 22, and the tests with 157 model tests,
+12 unit testbenches, 468 of 468 top-level tests, the coverage figures and the
+31 mutant rows. These times are not comparable with the targets, and no run on
+an idle machine has been made on this tree.
 
 Synthesis
 ---------

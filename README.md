@@ -8,8 +8,9 @@ ring over APB4, and the engine reads weights and tokens and writes logits,
 tokens and completions over a 128-bit AXI4 master. Everything runs on one
 clock, targeted at 450 MHz on ASAP7.
 
-This is release 1.0. The figures below were measured on it, except where a
-row says otherwise.
+This tree is release 1.0 with two interleaved sessions added. The figures
+below were measured on this tree, except where a row names the release 1.0
+RTL.
 
 ```
               APB4                                      AXI4 master
@@ -39,6 +40,11 @@ row says otherwise.
 - Greedy generation, sampled generation (exact top-40 on host-supplied random
   words) and scoring from a ring of 64-byte descriptors. Each job ends with a
   16-byte status block and `irq`.
+- Two rings, one session each, interleaved at step and window ends and, where
+  a ring's `LAYER_SWITCH` bit is set, at layer starts. A switch saves and
+  restores the live activation rows and reloads the tables only when the two
+  jobs use different models. Each job's results equal those of the job run
+  alone, and a host that leaves ring 1 idle sees release 1.0.
 - Any shape inside the limits of `doc/interface.rst`, including the reference
   shape (L=5, D=128, F=336, H=4, V=192).
 - Cached decode. K/V records spill to memory and are filled back, so a new
@@ -49,6 +55,7 @@ row says otherwise.
   squares scaled to the width and the contract's 24-iteration root.
 - Faults (bad descriptor, bad token, trit code 3, SLVERR, DECERR, abort) end
   the job with a coded completion after the bus drains, and the ring goes on.
+  A fault or abort of one session leaves the other session's job exact.
 - About 670 KiB of scratchpad in SRAM macros, and a cut build (context 32, 4
   heads, FFN 336) for layout.
 
@@ -85,28 +92,32 @@ their logs in `build/ci`, and fails when any stage fails.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits, tokens and status equal to the model | every one | 418 of 418 top-level tests | `make test COVERAGE=1` |
-| Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests, on RTL before the later layout-only changes (doc/verification.rst, Equivalence of the later RTL) | `make accept` |
-| Array busy in BitLinear cycles, prefill at T=256, maximum shape | at least 70% | 95.9% | `make perf` |
-| Cached decode token over its bytes at 16 per cycle, maximum shape, window 256 | at most 1.25 | 1.09 | `make perf` |
+| Logits, tokens and status equal to the model | every one | 468 of 468 top-level tests, 40 of them with jobs on both rings | `make test COVERAGE=1` |
+| Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests, on the release 1.0 RTL before its later layout-only changes (doc/verification.rst, Equivalence of the later RTL) | `make accept` |
+| Array busy in BitLinear cycles, prefill at T=256, maximum shape, ring 1 idle | at least 70% | 95.9% | `make perf` |
+| Cached decode token over its bytes at 16 per cycle, maximum shape, window 256, ring 1 idle | at most 1.25 | 1.09 | `make perf` |
 | The same at a window of 9 | at most 1.25 | 1.07 | `make perf` |
-| Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 189 abort tests | `make test COVERAGE=1` |
+| Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 198 abort tests (178 for a ring 1 job) | `make test COVERAGE=1` |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines and branches covered | 90% each | 97.8% of 3,799 lines, 96.4% of 1,857 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
+| RTL lines and branches covered | 90% each | 97.6% of 4,205 lines, 95.8% of 2,160 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
 | Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, `make coverage-report` |
 | Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 43 of 43 tasks, 24 of 24 bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 29 killed, 1 equivalent, 1 waived | `make mutants` |
-| Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 15 minutes, 100 minutes | `.ci/run` |
-| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on RTL before the later layout-only changes (doc/verification.rst, Equivalence of the later RTL) | `make synth` |
-| Unit layout at WC and BC | no DRC, no negative slack | 18 of 18 pieces pass | `make pnr` |
+| Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 15 minutes, 100 minutes, on the release 1.0 tree | `.ci/run` |
+| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on the release 1.0 RTL before its later layout-only changes | `make synth` |
+| Unit layout at WC and BC | no DRC, no negative slack | 18 of 18 pieces pass, on the release 1.0 RTL | `make pnr` |
 
 The decode figure is the difference between a job of one step and one of two
-steps with the same cached prefill, so it holds the second step alone.
+steps with the same cached prefill, so it holds the second step alone. The
+seven `make perf` jobs gave the same counters on this tree as on release 1.0.
+No figure of two sessions running together (switch cost, a pair of decode
+tokens, prefill busy) has been measured yet.
 
 ## Place and route
 
-`make pnr` lays each unit out alone on ASAP7 at 2,220 ps, a unit past about
+`make pnr` lays each unit out alone on ASAP7 at 2,220 ps (these runs used the
+release 1.0 RTL), a unit past about
 20,000 cells at the reduced size that `syn/pnr/config.mk` gives it, and six
 blocks apart from their parents. Slack is in ps after detailed route, and
 every net is routed with a tap in every row.
@@ -141,8 +152,15 @@ every net is routed with a tap in every row.
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
-| Acceptance and synthesis before the last RTL changes | The later layout-only parameters and the move of the head post-processing were proved equivalent for ffn, nrm and the head dot, but not in full for rnd (314 of 19,146 signals unproven) or the whole head (doc/verification.rst, Equivalence of the later RTL) |
-| Netlist checks on earlier RTL | Several `make gate-test` and `make pnr-xcheck` results come from earlier versions of the RTL (doc/verification.rst, Netlist checks) |
+| Sign-off runs on the release 1.0 RTL | `make accept`, `make synth`, `make pnr`, `make pnr-ports`, `make pnr-xcheck` and `make gate-test` have not run since csr, cmd, dma, spm, wld and tmx changed for two sessions (doc/verification.rst, Limits of the checks) |
+| Acceptance and synthesis before the layout-only changes | The release 1.0 layout-only parameters and the move of the head post-processing were proved equivalent for ffn, nrm and the head dot, but not in full for rnd (314 of 19,146 signals unproven) or the whole head (doc/verification.rst, Equivalence of the later RTL) |
+| Two-session figures not measured | The switch costs, the pair of cached-decode tokens and prefill busy with two sessions have no `make perf` job yet |
+| Two-session properties not proved | Turn alternation, switch-only operations, the empty weight path at a switch and the parked context are concurrent assertions run in simulation, with no formal proof (doc/verification.rst, Limits of the checks) |
+| Cycle checks with two rings | The testbench's cycle-exact model follows ring 0 alone, so the two-ring tests check the counters with `+busy_check` only (doc/verification.rst, Limits of the checks) |
+| Both rings completing in one cycle | Reached only in the csr unit test, because two APB writes cannot line up the two completions at the top level (doc/verification.rst, Limits of the checks) |
+| Soak of two sessions | 30 two-ring soak draws have run, with no long soak of the two-session RTL |
+| Cover points of two sessions | The cover point list has no switch, reload, save or restore points yet |
+| CI time of this tree | `.ci/run` passed on this tree only on a machine shared with other builds, so its wall and CPU time are not comparable with the targets |
 | RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is our reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so these jobs of `make accept` are cut short (doc/verification.rst, Limits of the checks) |
 | Abort proof windows | The abort proofs are bounded and small, and aborts outside their windows rest on `sn_cmd_abort_chk` in simulation (doc/verification.rst, Limits of the checks) |
