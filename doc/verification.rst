@@ -971,8 +971,8 @@ built at C 4, H 1, F 16 and P_ROPE 4 and drives the ring registers and the
   cycle after a beat is owed, except in ``fetch``, where ``READY_WAIT`` and
   ``RESP_WAIT`` allow 1 and 2 cycles
 
-``abort_dma_formal.sv`` takes ``sn_dma`` alone with all seven clients free up
-to one flush and quiet after it. Ages count from 1 in the cycle after the
+``abort_dma_formal.sv`` takes ``sn_dma`` alone with its seven job clients free
+up to one flush and quiet after it, and the two ring clients held quiet. Ages count from 1 in the cycle after the
 ``ring.abort`` pulse or the flush, and the last descriptor beat reaches
 ``sn_cmd`` in step 11 at the earliest. After a fault in the descriptor fetch
 the ring waits in ``R_DRAIN`` until both bus directions are idle, so a burst
@@ -1009,7 +1009,7 @@ or reset is not taken as a hold), with the inputs of
 makes the result the initial state once the phase is checked not open and no
 abort open. The Yosys log reports the assumptions on open inputs as failed
 during that simulation, because x does not meet them. Bit 0 of the head result
-is held at 1, since an EOS token would turn the job state x, and the five
+is held at 1, since an EOS token would turn the job state x, and the eight
 registers that hold the token are then freed. ``make formal-start``
 (``dv/formal/abort_start_tokens.py``) simulates the fill start 13 times, each
 with one token bit held to a value that EOS does not have, and fails when two
@@ -1056,8 +1056,8 @@ Row                Task                     Bug                                 
 ``dma_wr-3``       ``dma_wr`` ``prove``     W released before the AW handshake             ``a_w_open``
 ``dma_wr-4``       ``dma_wr`` ``prove``     Token write responses not reported             ``a_b_report``
 ``dma_wr-5``       ``dma_wr`` ``prove``     Idle with B responses outstanding              ``a_idle``
-``abort-1``        ``abort`` ``top``        The flush is never issued                      Step 32
-``abort-2``        ``abort`` ``dma``        ``wr_idle`` ignores the write path             Step 6
+``abort-1``        ``abort`` ``top``        The flush is never issued                      Step 34
+``abort-2``        ``abort`` ``dma``        ``wr_idle`` ignores the write path             Step 7
 ``abort-3``        ``abort`` ``drain``      Completion without the status response         Step 18
 ``abort-4``        ``abort_loop`` ``fill``  Collector disarmed once the job starts         ``a_abort_in_time``, step 147
 ``abort-5``        ``abort_loop`` ``fill``  Drained read bursts never leave the queue      ``a_abort_in_time``, step 147
