@@ -254,6 +254,20 @@ module sn_spm_save_chk
   c_restore :
   cover property (@(posedge clk) disable iff (!rst_n || flush) restore_open && save_done);
 
+  // One row for a cached decode, several for a prefill window
+  c_save_one_row :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      save_open && save_done && (rows == BCOUNT_W'(1)));
+  c_save_many_rows :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      save_open && save_done && (rows > BCOUNT_W'(1)));
+  c_restore_one_row :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      restore_open && save_done && !bus_error && (rows == BCOUNT_W'(1)));
+  c_restore_many_rows :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      restore_open && save_done && !bus_error && (rows > BCOUNT_W'(1)));
+
 endmodule
 
 bind sn_spm_save sn_spm_save_chk #(
