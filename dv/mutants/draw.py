@@ -5,6 +5,7 @@ import csv
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -41,7 +42,7 @@ OPERATORS = [
     (" ^ ", " & "),
     ("1'b1", "1'b0"),
     ("1'b0", "1'b1"),
-    ("(!", "(("),
+    ("(!", "("),
     (" ~", " "),
 ]
 
@@ -54,6 +55,30 @@ SKIP_START = re.compile(
     r"bind|end|begin|case|default|assert|assume|cover|a_|\)|\(|function|endfunction|genvar|for\b|"
     r"if\s*\(.*\)\s*begin\s*:|else\s*begin\s*:)"
 )
+
+
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(revision):
+    """Lines of the working tree's RTL that were added or changed since revision."""
+    result = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", "--no-ext-diff", revision, "--", "rtl"],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    lines = set()
+    path = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif path and (hunk := HUNK.match(text)):
+            first = int(hunk.group(1))
+            length = 1 if hunk.group(2) is None else int(hunk.group(2))
+            lines.update((path, number) for number in range(first, first + length))
+    return lines
 
 
 def candidates():
@@ -75,16 +100,16 @@ def candidates():
 
 
 def shuffled(lines, count, seed):
-    source = ROOT / "build" / "mutants" / f"random-{seed}"
-    source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((f"sarria-{seed}-" * 200000).encode())
-    result = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={source}"],
-        input="\n".join(lines) + "\n",
-        capture_output=True,
-        text=True,
-        check=True,
-    )
+    with tempfile.TemporaryDirectory() as scratch:
+        source = Path(scratch) / f"random-{seed}"
+        source.write_bytes((f"sarria-{seed}-" * 200000).encode())
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source}"],
+            input="\n".join(lines) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        )
     return [line for line in result.stdout.splitlines() if line]
 
 
@@ -92,6 +117,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines added or changed since this commit")
     args = parser.parse_args()
 
     existing = []
@@ -101,6 +128,9 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in existing}
 
     pool = [row for row in candidates() if (row[2], row[3]) not in taken]
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = [row for row in pool if (row[2], row[3]) in changed]
     keyed = {f"{row[2]}:{row[3]}": row for row in pool}
     picked = []
     # An odd count gives control lines the extra row

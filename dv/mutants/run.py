@@ -265,7 +265,7 @@ class Schedule:
 
 
 def main():
-    global BUILD_JOBS, COVERAGE
+    global BUILD_JOBS, COVERAGE, WORK
     parser = argparse.ArgumentParser()
     parser.add_argument("--workers", type=int, default=4)
     parser.add_argument("--build-jobs", type=int, default=BUILD_JOBS,
@@ -273,8 +273,11 @@ def main():
     parser.add_argument("--plain", action="store_true",
                         help="build unit rows without the coverage flags of CI's unit builds")
     parser.add_argument("--id", action="append", default=[])
+    parser.add_argument("--work", type=Path, default=WORK,
+                        help="folder of the mutated copies and their logs")
     args = parser.parse_args()
     BUILD_JOBS = args.build_jobs
+    WORK = args.work.resolve()
     COVERAGE = not args.plain
 
     with TABLE.open() as handle:
