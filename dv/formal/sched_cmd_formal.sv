@@ -1,0 +1,534 @@
+// Formal top: sn_cmd with both rings, the layer sequencer and the job shape
+// cut out, and a bus that answers every request within WAIT cycles
+module sched_cmd_formal
+  import sn_pkg::*;
+#(
+    parameter  int C_CAP      = 4,
+    parameter  int H_CAP      = 1,
+    parameter  int F_CAP      = 16,
+    parameter  int P_ROPE_CAP = 4,
+    parameter  int WAIT       = 1,
+    localparam int CTX_W      = LAYER_W + 2 * COUNT_W + 3,
+    localparam int AGE_W      = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ring registers of both rings
+    input logic [RINGS-1:0] ring_enable,
+    input logic [RINGS-1:0] ring_layer_switch,
+    input logic [RINGS-1:0][ADDR_W-1:6] ring_base,
+    input logic [RINGS-1:0][15:0] ring_head,
+    input logic [RINGS-1:0][15:0] ring_tail,
+    input logic [RINGS-1:0] ring_abort,
+
+    // Descriptor and token choices
+    input logic [RINGS-1:0][1:0] mode_choice,
+    input logic [RINGS-1:0][3:0] prompt_choice,
+    input logic [RINGS-1:0][3:0] count_choice,
+    input logic [5:0] token_choice,
+
+    // Bus choices
+    input logic [5:0] ready_choice,
+    input logic [3:0] beat_choice,
+    input logic [1:0] resp_choice,
+
+    // Unit choices, index 0 wld, 1 tmx, 2 nrm, 3 att, 4 head, 5 spm
+    input logic [5:0] unit_ready_choice,
+    input logic [5:0] unit_done_choice,
+    input logic [5:0][31:0] unit_data_choice,
+
+    // Shape and layer sequencer choices
+    input logic shape_done_choice
+);
+
+  localparam int DESC_BEATS = 3;
+  localparam logic [4:0] R_RUN = 5'd8;
+
+  sn_ring_if ring0 ();
+  sn_ring_if ring1 ();
+  sn_perf_if perf ();
+  sn_job_if job_bus ();
+  sn_dma_ctl_if dma_ctl ();
+  sn_op_if op_wld ();
+  sn_op_if op_tmx ();
+  sn_op_if op_nrm ();
+  sn_op_if op_att ();
+  sn_op_if op_head ();
+  sn_op_if op_spm ();
+  sn_sink_if sink_ffn ();
+  sn_sink_if sink_kv ();
+  sn_dma_rd_if rd_job ();
+  sn_dma_wr_if wr_job ();
+  sn_dma_rd_if rd_ring ();
+  sn_dma_wr_if wr_ring ();
+
+  sn_cmd #(
+      .C_CAP(C_CAP),
+      .H_CAP(H_CAP),
+      .F_CAP(F_CAP),
+      .P_ROPE_CAP(P_ROPE_CAP)
+  ) u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ring0(ring0.cmd),
+      .ring1(ring1.cmd),
+      .perf(perf.cmd),
+      .job(job_bus.cmd),
+      .dma_ctl(dma_ctl.cmd),
+      .dma_rd(rd_job.client),
+      .dma_wr(wr_job.client),
+      .dma_rd_ring(rd_ring.client),
+      .dma_wr_ring(wr_ring.client),
+      .op_wld(op_wld.cmd),
+      .op_tmx(op_tmx.cmd),
+      .op_nrm(op_nrm.cmd),
+      .op_att(op_att.cmd),
+      .op_head(op_head.cmd),
+      .op_spm(op_spm.cmd),
+      .sink_ffn(sink_ffn.cmd),
+      .sink_kv(sink_kv.cmd)
+  );
+
+  // Reset in the first cycle only
+  logic started = 1'b0;
+  logic checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    if (!rst_n) checking <= 1'b1;
+  end
+
+  assume property (@(posedge clk) rst_n == started);
+
+  // Ring registers as sn_csr keeps them, with the base at zero, two slots per
+  // ring and the head held while a job runs
+  logic [RINGS-1:0] busy;
+  logic [RINGS-1:0] busy_q;
+  logic [RINGS-1:0] complete;
+  logic [RINGS-1:0][15:0] head_q;
+
+  assign ring0.enable = ring_enable[0];
+  assign ring0.layer_switch = ring_layer_switch[0];
+  assign ring0.base = ring_base[0];
+  assign ring0.size = '0;
+  assign ring0.head = ring_head[0];
+  assign ring0.tail = ring_tail[0];
+  assign ring0.abort = ring_abort[0];
+  assign ring1.enable = ring_enable[1];
+  assign ring1.layer_switch = ring_layer_switch[1];
+  assign ring1.base = ring_base[1];
+  assign ring1.size = '0;
+  assign ring1.head = ring_head[1];
+  assign ring1.tail = ring_tail[1];
+  assign ring1.abort = ring_abort[1];
+  assign busy = {ring1.busy, ring0.busy};
+  assign complete = {ring1.complete, ring0.complete};
+
+  always_ff @(posedge clk) begin
+    busy_q <= busy;
+    head_q <= ring_head;
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_regs
+    assume property (@(posedge clk) ring_base[r] == '0);
+    assume property (@(posedge clk) ring_head[r] <= 16'd1 && ring_tail[r] <= 16'd1);
+    assume property (@(posedge clk) !(busy[r] && busy_q[r]) || ring_head[r] == head_q[r]);
+  end
+
+  // Ring reads: one descriptor at a time, three beats each within WAIT cycles
+  logic [1:0] desc_left;
+  logic [1:0] desc_beat;
+  logic desc_sel;
+  logic [AGE_W-1:0] ring_rd_age;
+  logic [BEAT_W-1:0] desc_data;
+
+  assign rd_ring.req_ready = (desc_left == '0) && (ready_choice[0] || ring_rd_age == AGE_W'(WAIT));
+  assign rd_ring.data_valid = (desc_left != '0) && (beat_choice[0] || ring_rd_age == AGE_W'(WAIT));
+  assign rd_ring.data_last = (desc_left == 2'd1);
+  assign rd_ring.data_err = 1'b0;
+  assign rd_ring.data = desc_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_left   <= '0;
+      desc_beat   <= '0;
+      ring_rd_age <= '0;
+    end else begin
+      if (rd_ring.req_valid && rd_ring.req_ready) begin
+        desc_left <= 2'(DESC_BEATS);
+        desc_beat <= '0;
+        desc_sel  <= u_cmd.bus_gnt[1];
+      end else if (rd_ring.data_valid) begin
+        desc_left <= desc_left - 1'b1;
+        desc_beat <= desc_beat + 1'b1;
+      end
+      if ((rd_ring.req_valid && !rd_ring.req_ready) ||
+          (desc_left != '0 && !rd_ring.data_valid)) begin
+        ring_rd_age <= ring_rd_age + 1'b1;
+      end else begin
+        ring_rd_age <= '0;
+      end
+    end
+  end
+
+  // A small descriptor (L 1, H 1, F 16, V 64, C 2) with MODE, P and N free
+  always_comb begin
+    desc_data = '0;
+    case (desc_beat)
+      2'd0: begin
+        desc_data[1:0] = mode_choice[desc_sel];
+        desc_data[39:32] = 8'd1;
+        desc_data[47:40] = 8'd1;
+        desc_data[63:48] = 16'd16;
+        desc_data[79:64] = 16'd64;
+        desc_data[95:80] = 16'd2;
+        desc_data[111:96] = 16'd2;
+      end
+      2'd1: begin
+        desc_data[3:0] = prompt_choice[desc_sel];
+        desc_data[19:16] = count_choice[desc_sel];
+        desc_data[63:32] = 32'h0000_1000;
+        desc_data[95:64] = 32'h0000_2000;
+        desc_data[127:96] = 32'h0000_3000;
+      end
+      default: begin
+        desc_data[31:0]  = 32'h0000_4000;
+        desc_data[63:32] = 32'h0000_5000;
+        desc_data[95:64] = 32'h0000_6000;
+      end
+    endcase
+  end
+
+  // Ring writes: a status beat taken within WAIT cycles, answered within WAIT
+  logic ring_wr_data_due;
+  logic ring_wr_resp_due;
+  logic [AGE_W-1:0] ring_wr_age;
+
+  assign wr_ring.req_ready = !ring_wr_data_due && !ring_wr_resp_due &&
+      (ready_choice[1] || ring_wr_age == AGE_W'(WAIT));
+  assign wr_ring.data_ready = ring_wr_data_due && (ready_choice[2] || ring_wr_age == AGE_W'(WAIT));
+  assign dma_ctl.ring_wr_resp = ring_wr_resp_due && (resp_choice[0] || ring_wr_age == AGE_W'(WAIT));
+  assign dma_ctl.ring_wr_ok = 1'b1;
+  assign dma_ctl.ring_err = 1'b0;
+  assign dma_ctl.ring_err_code = CODE_NONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_wr_data_due <= 1'b0;
+      ring_wr_resp_due <= 1'b0;
+      ring_wr_age <= '0;
+    end else begin
+      if (wr_ring.req_valid && wr_ring.req_ready) ring_wr_data_due <= 1'b1;
+      if (wr_ring.data_valid && wr_ring.data_ready) begin
+        ring_wr_data_due <= 1'b0;
+        ring_wr_resp_due <= 1'b1;
+      end
+      if (dma_ctl.ring_wr_resp) ring_wr_resp_due <= 1'b0;
+      if ((wr_ring.req_valid && !wr_ring.req_ready) ||
+          (ring_wr_data_due && !(wr_ring.data_valid && wr_ring.data_ready)) ||
+          (ring_wr_resp_due && !dma_ctl.ring_wr_resp)) begin
+        ring_wr_age <= ring_wr_age + 1'b1;
+      end else begin
+        ring_wr_age <= '0;
+      end
+    end
+  end
+
+  // Job reads: one beat per request (window tokens, random words)
+  logic job_rd_due;
+  logic [AGE_W-1:0] job_rd_age;
+
+  assign rd_job.req_ready = !job_rd_due && (ready_choice[3] || job_rd_age == AGE_W'(WAIT));
+  assign rd_job.data_valid = job_rd_due && (beat_choice[1] || job_rd_age == AGE_W'(WAIT));
+  assign rd_job.data = BEAT_W'(token_choice);
+  assign rd_job.data_last = 1'b1;
+  assign rd_job.data_err = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dma_ctl.flush) begin
+      job_rd_due <= 1'b0;
+      job_rd_age <= '0;
+    end else begin
+      if (rd_job.req_valid && rd_job.req_ready) job_rd_due <= 1'b1;
+      if (rd_job.data_valid) job_rd_due <= 1'b0;
+      if ((rd_job.req_valid && !rd_job.req_ready) || (job_rd_due && !rd_job.data_valid)) begin
+        job_rd_age <= job_rd_age + 1'b1;
+      end else begin
+        job_rd_age <= '0;
+      end
+    end
+  end
+
+  // Job writes: token writes of one beat, each answered within WAIT cycles
+  logic job_wr_data_due;
+  logic job_wr_resp_due;
+  logic [AGE_W-1:0] job_wr_age;
+  logic job_wr_resp;
+
+  assign wr_job.req_ready = !job_wr_data_due && !job_wr_resp_due &&
+      (ready_choice[4] || job_wr_age == AGE_W'(WAIT));
+  assign wr_job.data_ready = job_wr_data_due && (ready_choice[5] || job_wr_age == AGE_W'(WAIT));
+  assign job_wr_resp = job_wr_resp_due && (resp_choice[1] || job_wr_age == AGE_W'(WAIT));
+  assign dma_ctl.resp_token = job_wr_resp;
+  assign dma_ctl.resp_row = 1'b0;
+  assign dma_ctl.resp_last = 1'b1;
+  assign dma_ctl.resp_ok = 1'b1;
+  assign dma_ctl.err = 1'b0;
+  assign dma_ctl.err_code = CODE_NONE;
+  assign dma_ctl.err_addr = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_wr_data_due <= 1'b0;
+      job_wr_resp_due <= 1'b0;
+      job_wr_age <= '0;
+    end else begin
+      if (wr_job.req_valid && wr_job.req_ready) job_wr_data_due <= 1'b1;
+      if (wr_job.data_valid && wr_job.data_ready) begin
+        job_wr_data_due <= 1'b0;
+        job_wr_resp_due <= 1'b1;
+      end
+      if (job_wr_resp) job_wr_resp_due <= 1'b0;
+      if ((wr_job.req_valid && !wr_job.req_ready) ||
+          (job_wr_data_due && !(wr_job.data_valid && wr_job.data_ready)) ||
+          (job_wr_resp_due && !job_wr_resp)) begin
+        job_wr_age <= job_wr_age + 1'b1;
+      end else begin
+        job_wr_age <= '0;
+      end
+    end
+  end
+
+  // Bus state seen by sn_cmd
+  assign dma_ctl.rd_idle = !job_rd_due && (desc_left == '0);
+  assign dma_ctl.wr_idle = !job_wr_data_due && !job_wr_resp_due && !ring_wr_data_due &&
+      !ring_wr_resp_due;
+
+  // Units answer within WAIT cycles and never fault. The weight path holds
+  // nothing, because the cut sequencer issues no matmul.
+  logic [5:0] unit_active;
+
+  assign job_bus.panels_empty = 1'b1;
+  assign job_bus.tile_empty = 1'b1;
+  assign sink_kv.last_done = 1'b0;
+  assign sink_ffn.last_done = 1'b0;
+
+  abort_unit #(
+      .DONE_WAIT(WAIT)
+  ) u_wld (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job_bus.flush),
+      .op(op_wld.unit),
+      .ready_choice(unit_ready_choice[0]),
+      .done_choice(unit_done_choice[0]),
+      .done_data_choice(unit_data_choice[0]),
+      .fault_choice(1'b0),
+      .fault_code_choice('0),
+      .fault_data_choice('0),
+      .active(unit_active[0])
+  );
+
+  abort_unit #(
+      .DONE_WAIT(WAIT)
+  ) u_tmx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job_bus.flush),
+      .op(op_tmx.unit),
+      .ready_choice(unit_ready_choice[1]),
+      .done_choice(unit_done_choice[1]),
+      .done_data_choice(unit_data_choice[1]),
+      .fault_choice(1'b0),
+      .fault_code_choice('0),
+      .fault_data_choice('0),
+      .active(unit_active[1])
+  );
+
+  abort_unit #(
+      .DONE_WAIT(WAIT)
+  ) u_nrm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job_bus.flush),
+      .op(op_nrm.unit),
+      .ready_choice(unit_ready_choice[2]),
+      .done_choice(unit_done_choice[2]),
+      .done_data_choice(unit_data_choice[2]),
+      .fault_choice(1'b0),
+      .fault_code_choice('0),
+      .fault_data_choice('0),
+      .active(unit_active[2])
+  );
+
+  abort_unit #(
+      .DONE_WAIT(WAIT)
+  ) u_att (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job_bus.flush),
+      .op(op_att.unit),
+      .ready_choice(unit_ready_choice[3]),
+      .done_choice(unit_done_choice[3]),
+      .done_data_choice(unit_data_choice[3]),
+      .fault_choice(1'b0),
+      .fault_code_choice('0),
+      .fault_data_choice('0),
+      .active(unit_active[3])
+  );
+
+  abort_unit #(
+      .DONE_WAIT(WAIT)
+  ) u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job_bus.flush),
+      .op(op_head.unit),
+      .ready_choice(unit_ready_choice[4]),
+      .done_choice(unit_done_choice[4]),
+      .done_data_choice(unit_data_choice[4]),
+      .fault_choice(1'b0),
+      .fault_code_choice('0),
+      .fault_data_choice('0),
+      .active(unit_active[4])
+  );
+
+  abort_unit #(
+      .DONE_WAIT(WAIT)
+  ) u_spm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(job_bus.flush),
+      .op(op_spm.unit),
+      .ready_choice(unit_ready_choice[5]),
+      .done_choice(unit_done_choice[5]),
+      .done_data_choice(unit_data_choice[5]),
+      .fault_choice(1'b0),
+      .fault_code_choice('0),
+      .fault_data_choice('0),
+      .active(unit_active[5])
+  );
+
+  // Cut job shape: done within WAIT cycles of its start, emptied by a halt
+  logic shape_busy;
+  logic [AGE_W-1:0] shape_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_cmd.halt || u_cmd.shape_done) begin
+      shape_busy <= 1'b0;
+      shape_age  <= '0;
+    end else if (u_cmd.shape_start) begin
+      shape_busy <= 1'b1;
+      shape_age  <= '0;
+    end else if (shape_busy) begin
+      shape_age <= shape_age + 1'b1;
+    end
+  end
+
+  assume property (@(posedge clk) u_cmd.shape_done == (shape_busy && (shape_done_choice ||
+                                                                      shape_age == AGE_W'(WAIT))));
+
+  // Cut layer sequencer: it issues no operation and reads no token. It ends
+  // each run it took, and a run of a job with LAYER_SWITCH may stop at a
+  // boundary, park there and be resumed.
+  logic layer_busy;
+  logic layer_prefill;
+  logic layer_take;
+  logic layer_parks;
+
+  assign layer_take  = !layer_busy && u_cmd.j_run_valid[u_cmd.run_sel];
+  assign layer_parks = u_cmd.layer_bnd_req && u_cmd.layer_bnd_park;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_cmd.halt) begin
+      layer_busy <= 1'b0;
+      layer_prefill <= 1'b0;
+    end else if (layer_take) begin
+      layer_busy <= 1'b1;
+      layer_prefill <= u_cmd.j_run_prefill[u_cmd.run_sel];
+    end else if (u_cmd.layer_resume) begin
+      layer_busy <= 1'b1;
+      layer_prefill <= 1'b1;
+    end else if (u_cmd.run_done || layer_parks) begin
+      layer_busy <= 1'b0;
+    end
+  end
+
+  assume property (@(posedge clk)
+      !(u_cmd.wld_valid || u_cmd.tmx_valid || u_cmd.nrm_valid || u_cmd.att_valid ||
+        u_cmd.head_valid || u_cmd.spm_valid || u_cmd.tok_rd));
+  assume property (@(posedge clk)
+      !u_cmd.run_done || (layer_busy && !u_cmd.layer_bnd_req && !u_cmd.halt));
+  assume property (@(posedge clk) !u_cmd.head_done || (layer_busy && layer_prefill));
+  assume property (@(posedge clk)
+      !u_cmd.layer_bnd_req || (layer_busy && layer_prefill && !u_cmd.sw_bus && !u_cmd.halt &&
+                               u_cmd.w_layer_switch[u_cmd.run_sel]));
+
+  // Boundaries as sn_cmd_chk sees them
+  logic boundary;
+  logic other;
+
+  assign other = !u_cmd.run_sel;
+  assign boundary = u_cmd.held && !u_cmd.sw_bus &&
+      (u_cmd.j_bnd_req[u_cmd.run_sel] || u_cmd.layer_bnd_req);
+
+  a_turns_alternate :
+  assert property (@(posedge clk)
+      !checking || !(boundary && u_cmd.waiting[other]) ||
+      (!u_cmd.job_bnd_go && (u_cmd.layer_bnd_park || !u_cmd.layer_bnd_req)));
+  a_no_switch_alone :
+  assert property (@(posedge clk)
+      !checking || !(boundary && !u_cmd.waiting[other]) ||
+      (u_cmd.job_bnd_go && !u_cmd.layer_bnd_park));
+
+  // A parked session keeps its job loop, descriptor and layer context, and
+  // the abort of a parked job ends it without a flush
+  logic [RINGS-1:0] parked_q;
+  logic [RINGS-1:0] fault_q;
+  logic [RINGS-1:0][4:0] job_state;
+  logic [RINGS-1:0][4:0] job_state_q;
+  logic [RINGS-1:0][DESC_BEATS*BEAT_W-1:0] desc;
+  logic [RINGS-1:0][DESC_BEATS*BEAT_W-1:0] desc_q;
+  logic [RINGS-1:0][CTX_W-1:0] ctx_q;
+  logic [RINGS-1:0] abort_open;
+  logic [RINGS-1:0] parked_abort;
+
+  assign job_state = {u_cmd.g_ses[1].u_job.state, u_cmd.g_ses[0].u_job.state};
+  assign desc = {u_cmd.g_ses[1].u_ring.desc, u_cmd.g_ses[0].u_ring.desc};
+
+  always_ff @(posedge clk) begin
+    parked_q <= u_cmd.parked;
+    fault_q <= u_cmd.f_fault;
+    job_state_q <= job_state;
+    desc_q <= desc;
+    ctx_q <= u_cmd.u_sched.ctx;
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    // An abort taken by a parked job that does not hold the units. One that
+    // comes in the cycle the free units go to that job counts as an abort of
+    // the running job and flushes.
+    assign parked_abort[r] = ring_abort[r] && u_cmd.parked[r] && !u_cmd.own[r] &&
+        !u_cmd.own_next[r] && !u_cmd.f_fault[r] && u_cmd.g_ses[r].u_ring.state == R_RUN;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || complete[r]) begin
+        abort_open[r] <= 1'b0;
+      end else if (parked_abort[r]) begin
+        abort_open[r] <= 1'b1;
+      end
+    end
+
+    a_parked_stable :
+    assert property (@(posedge clk)
+        !checking || !(parked_q[r] && u_cmd.parked[r] && !fault_q[r] && !u_cmd.f_fault[r]) ||
+        (job_state[r] == job_state_q[r] && desc[r] == desc_q[r] &&
+         u_cmd.u_sched.ctx[r] == ctx_q[r]));
+
+    a_parked_abort_no_flush :
+    assert property (@(posedge clk) !checking || !abort_open[r] ||
+        (!u_cmd.f_flush_pending[r] && !u_cmd.f_flush[r]));
+  end
+
+endmodule
