@@ -22,6 +22,11 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+1
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 
+# These testbenches compile at -O0, because at -O1 the compile takes more CPU
+# than the runs save
+UNIT_O0 := cmd csr ffn spm
+UNIT_OPT = $(if $(filter $(UNIT),$(UNIT_O0)),-CFLAGS -O0)
+
 # COVERAGE=1 builds every test of make test with line and user coverage under
 # $(BUILD)/cov and keeps the data there for make coverage-report
 COVERAGE ?=
@@ -72,7 +77,7 @@ unit:
 	@rm -f $(UNIT_DIR)/coverage*.dat
 	@if [ -f dv/unit/$(UNIT)/gen.py ]; then $(PYTHON) dv/unit/$(UNIT)/gen.py $(UNIT_DIR); fi
 	@echo "bind tb_$(UNIT) sn_tb_watchdog u_watchdog (.clk(clk));" > $(UNIT_DIR)/watchdog_bind.sv
-	@$(VERILATOR) $(VFLAGS_SIM) $(UNIT_VFLAGS) --top-module tb_$(UNIT) -Mdir $(UNIT_DIR)/obj \
+	@$(VERILATOR) $(VFLAGS_SIM) $(UNIT_OPT) $(UNIT_VFLAGS) --top-module tb_$(UNIT) -Mdir $(UNIT_DIR)/obj \
 	  -f dv/unit/$(UNIT)/files.f dv/unit/sn_tb_watchdog.sv $(UNIT_DIR)/watchdog_bind.sv \
 	  -o sim > $(UNIT_DIR)/build.log 2>&1 || \
 	  { tail -40 $(UNIT_DIR)/build.log; exit 1; }
@@ -92,11 +97,14 @@ unit:
 	  done; \
 	  if [ $$failed -eq 0 ]; then echo "unit $(UNIT): PASS"; else echo "unit $(UNIT): FAIL"; exit 1; fi
 
-# UNIT_JOBS units at a time, each unit's output kept together
+# UNIT_JOBS units at a time, each unit's output kept together. The longest
+# builds start first so that they do not run alone at the end.
 UNIT_JOBS ?= 1
+UNIT_FIRST := $(foreach unit,spm cmd,$(filter $(unit),$(UNIT_TESTS)))
 
 unit-all:
-	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) --output-sync=target $(addprefix unit-,$(UNIT_TESTS))
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) --output-sync=target \
+	  $(addprefix unit-,$(UNIT_FIRST) $(filter-out $(UNIT_FIRST),$(UNIT_TESTS)))
 
 $(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	@$(MAKE) --no-print-directory unit UNIT=$*

@@ -4,6 +4,8 @@
 import argparse
 import concurrent.futures
 import glob
+import multiprocessing
+import multiprocessing.forkserver
 import os
 import queue
 import re
@@ -14,6 +16,7 @@ import subprocess
 import sys
 import threading
 import time
+import traceback
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 BUILD = os.path.join(ROOT, "build", "top")
@@ -82,10 +85,15 @@ def build(config, log):
         sources = ["-f", SOURCES] if SOURCES else rtl_files()
     bench = sorted(glob.glob(os.path.join(ROOT, "dv", "tb", "*.sv")))
     sources += sorted(bench, key=lambda path: not path.endswith("_pkg.sv"))
+
+    # Verilator runs in ROOT and writes the source names into the C++, so names
+    # relative to ROOT let a copy of the tree (a mutant) reuse ccache objects
+    sources = [os.path.relpath(part, ROOT) if part.startswith(ROOT + os.sep) else part
+               for part in sources]
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-lint", "-Wno-style",
                "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "-O2", "--timescale", "1ns/1ps",
                *COMPILE_FLAGS, "-j", str(JOBS), "--top-module", "tb_top", "-Mdir", os.path.join(folder, "obj"),
-               "-o", os.path.join(folder, "sim"), "-I" + os.path.join(ROOT, "rtl", "pkg"),
+               "-o", os.path.join(folder, "sim"), "-I" + os.path.join("rtl", "pkg"),
                *CONFIGS[config], *EXTRA_VFLAGS, *sources]
     start = time.time()
     with open(os.path.join(folder, "build.log"), "w") as handle:
@@ -120,13 +128,72 @@ def read_tests(path):
     return tests
 
 
+# Each case is generated in a process forked from a server that has already
+# imported gen_case.py and the model, which saves numpy's import per case
+GENERATOR = multiprocessing.get_context("forkserver")
+GENERATOR_LOCK = threading.Lock()
+
+
+def generate_in_child(argv, log_path, sender):
+    descriptor = os.open(log_path, os.O_WRONLY | os.O_CREAT | os.O_TRUNC, 0o644)
+    os.dup2(descriptor, 1)
+    os.dup2(descriptor, 2)
+    os.close(descriptor)
+    os.chdir(ROOT)
+    sys.argv = argv
+
+    # Exit status as the interpreter gives it for a script
+    status = 0
+    try:
+        import gen_case
+        gen_case.main()
+    except SystemExit as stop:
+        if isinstance(stop.code, int):
+            status = stop.code
+        elif stop.code is not None:
+            print(stop.code, file=sys.stderr)
+            status = 1
+    except BaseException:
+        traceback.print_exc()
+        status = 1
+    sys.stdout.flush()
+    sys.stderr.flush()
+    usage = resource.getrusage(resource.RUSAGE_SELF)
+    sender.send((status, usage.ru_utime + usage.ru_stime))
+    os._exit(status)
+
+
 def generate(name, arguments, folder):
-    command = [sys.executable, GEN_CASE, name, "--out", folder, *arguments]
+    argv = [GEN_CASE, name, "--out", folder, *arguments]
     os.makedirs(folder, exist_ok=True)
-    with open(os.path.join(folder, "gen.log"), "w+") as handle:
-        returncode, cpu = run_child(command, ROOT, handle)
-        handle.seek(0)
-        text = handle.read()
+    log_path = os.path.join(folder, "gen.log")
+    receiver, sender = GENERATOR.Pipe(duplex=False)
+    process = GENERATOR.Process(target=generate_in_child, args=(argv, log_path, sender))
+    try:
+        with GENERATOR_LOCK:
+            process.start()
+    except Exception as error:
+        receiver.close()
+        return f"case generation failed: cannot start the generator ({error!r})"
+    finally:
+        sender.close()
+    try:
+        returncode, cpu = receiver.recv()
+    except EOFError:
+        returncode, cpu = None, 0.0
+    receiver.close()
+
+    # Process.start polls the other children, so a join beside it could lose
+    # the exit status that both read from the server
+    with GENERATOR_LOCK:
+        process.join()
+        if returncode is None:
+            returncode = process.exitcode
+        process.close()
+    text = ""
+    if os.path.exists(log_path):
+        with open(log_path, errors="replace") as handle:
+            text = handle.read()
     GEN_CPU[name] = cpu
     if returncode != 0:
         lines = text.strip().splitlines()
@@ -253,6 +320,8 @@ def main():
     parser.add_argument("--seed", type=int, default=SEED,
                         help="+verilator+seed and +seed of every test, 1 by default")
     args = parser.parse_args()
+    sys.path.insert(0, os.path.dirname(GEN_CASE))
+    GENERATOR.set_forkserver_preload(["__main__", "gen_case"])
 
     # a private build folder keeps parallel runs from rebuilding each other's models
     if args.build_dir:
@@ -343,6 +412,12 @@ def main():
 
     if counts["xfailed"] or counts["xpassed"]:
         print(f"known issues: {counts['xfailed']} xfailed, {counts['xpassed']} xpassed")
+
+    # The case server is stopped and reaped here, so that its CPU time and that
+    # of the cases it forked count towards ours, as a child's would
+    server = getattr(multiprocessing.forkserver, "_forkserver", None)
+    if hasattr(server, "_stop"):
+        server._stop()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"CPU of builds, cases and simulations: {usage.ru_utime + usage.ru_stime:.0f} s")
     print(f"{counts['passed'] + counts['xpassed']} passed, {counts['failed']} failed")
