@@ -206,7 +206,8 @@ def make_parser():
                          help="write ring 1's doorbell after a bus event of the first job of "
                               "ring 0, or of ring N with rN. The events are those of --abort-on "
                               "and save, restore, tables (the COUNT-th table load), tokens and "
-                              "token-write")
+                              "token-write, or idle for the doorbell once ring 0 reads BUSY and "
+                              "PENDING at 0, which times the same jobs one after the other")
     session.add_argument("--axi-error-ring", type=int, choices=(0, 1), default=0,
                          help="ring whose first job takes --axi-error")
     session.add_argument("--axi-error-skip", type=int, default=0,
@@ -216,6 +217,10 @@ def make_parser():
                          help="ring whose first job --abort-after or --abort-on aborts, both in "
                               "one write pair. --abort-after then counts from the last doorbell, "
                               "and --abort-on takes the events of --ring1-doorbell-on")
+    session.add_argument("--layer-switch-write", metavar="[rN.]EVENT[:COUNT][:DELAY]",
+                         help="after a bus event, as --ring1-doorbell-on, write each ring's "
+                              "CTRL with LAYER_SWITCH inverted and ENABLE kept. Each ring holds "
+                              "one job, taken before the event, which keeps the value it sampled")
     return parser
 
 
@@ -274,7 +279,8 @@ def main():
         ring1_size=args.ring1_size, layer_switch=tuple(bool(bit) for bit in args.layer_switch),
         reserved0=args.reserved0, ring1_doorbell=args.ring1_doorbell,
         ring1_doorbell_on=args.ring1_doorbell_on, fault_ring=args.axi_error_ring,
-        axi_error_skip=args.axi_error_skip, abort_ring=args.abort_ring)
+        axi_error_skip=args.axi_error_skip, abort_ring=args.abort_ring,
+        layer_switch_write=args.layer_switch_write)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

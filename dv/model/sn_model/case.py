@@ -135,6 +135,7 @@ class CaseSpec:
     fault_ring: int = 0             # ring whose first job takes axi_error
     axi_error_skip: int = 0         # bursts on the error line that pass before it fails
     abort_ring: str = "0"           # 0, 1 or both
+    layer_switch_write: str = None  # bus event after which both LAYER_SWITCH bits flip
 
     @property
     def sessions(self):

@@ -51,6 +51,10 @@ def check_case(case, aborted):
         raise ValueError("the aborted ring is 0, 1 or both")
     if case.ring1_doorbell_on is not None and not case.ring1_jobs:
         raise ValueError("a ring 1 doorbell needs ring 1 jobs")
+    if case.layer_switch_write is not None and (
+            len(case.jobs) != 1 or len(case.ring1_jobs) != 1 or aborted or case.axi_error):
+        raise ValueError("a LAYER_SWITCH write in mid-job needs one job on each ring and no "
+                         "fault or ABORT")
     models1 = [case.ring1_models[index % len(case.ring1_models)]
                for index in range(len(case.ring1_jobs))]
     if any(name not in ("shared", "own") for name in models1):
@@ -258,7 +262,9 @@ def _event_lines(text, placed, cycles):
     (write bursts on the save area), restore (read bursts on it), tables (the
     COUNT-th read of the line that starts EXP, one per table load), tokens
     (reads of the token buffer) and token-write. These wait for bursts that
-    touch the region, not for bursts that start in it.
+    touch the region, not for bursts that start in it. idle waits until the
+    ring reads BUSY and PENDING at 0, which runs the two rings one after the
+    other.
     """
     ring = 0
     if text.startswith("r") and "." in text and text[1].isdigit():
@@ -272,6 +278,9 @@ def _event_lines(text, placed, cycles):
     count = int(fields[1]) if len(fields) > 1 and fields[1] else 1
     delay = int(fields[2]) if len(fields) > 2 else 0
     d = job.descriptor
+    if name == "idle":
+        lines = [f"WAIT_IDLE {cycles} {ring_register(REG_STATUS, ring):03X}"]
+        return lines + ([f"DELAY {delay}"] if delay else [])
     if name not in ("save", "restore", "tables", "tokens", "token-write"):
         holder = type("Trigger", (), {"abort_on": text})
         return _abort_trigger(holder, job, cycles)
@@ -388,6 +397,15 @@ def pair_program(case, placed, ring_size, ring1_size, cycles):
         elif case.ring1_doorbell:
             program.lines.append(f"DELAY {abs(case.ring1_doorbell)}")
         write(ring_register(REG_RING_TAIL, order[1]), posted[order[1]] % sizes[order[1]])
+
+    # The running jobs keep the LAYER_SWITCH sampled with their slots, so the
+    # testbench still checks them with the values of the case.
+    if case.layer_switch_write is not None:
+        program.lines += _event_lines(case.layer_switch_write, placed, cycles)
+        for ring in rings:
+            flipped = (control[ring] ^ CTRL_LAYER_SWITCH) | CTRL_ENABLE
+            write(ring_register(REG_CTRL, ring), flipped)
+            read(ring_register(REG_CTRL, ring), flipped, 0xF)
 
     # ABORT in one write or a write pair, BUSY low within the bound on each ring
     if stopped:

@@ -232,6 +232,17 @@ def test_doorbell_on_an_event_and_bad_descriptor(tmp_path):
     assert Descriptor.unpack(LineMemory(tmp_path / "memory.hex").read(RING1_BASE, 48)).mode == 3
 
 
+def test_doorbell_after_ring0_idle(tmp_path):
+    case = pair("idle", ring1_doorbell_on="idle", layer_switch=(True, True))
+    placed = build_case(case, tmp_path)
+    alone = build_case(pair("alone", layer_switch=(True, True)), tmp_path / "alone")
+    assert [job.buffers for job in placed] == [job.buffers for job in alone]
+    lines = program(tmp_path)
+    start = lines.index("W 018 00000002")
+    assert lines[start + 1].startswith("WAIT_IDLE ") and lines[start + 1].endswith(" 00C")
+    assert lines[start + 2] == "W 098 00000002"
+
+
 def test_per_job_pairs():
     items = ["mode=3", "1:P=9", "0:N=2"]
     assert parse_pairs(items, job=0) == {"mode": 3, "N": 2}
@@ -245,3 +256,17 @@ def test_options_refused_without_sessions(tmp_path):
                     {"ring1_doorbell": 10}, {"abort_after": 10, "abort_ring": "1"}):
         with pytest.raises(ValueError):
             build_case(CaseSpec(name="refused", shape=OTHER, jobs=one, **changes), tmp_path)
+
+
+def test_layer_switch_write_after_an_event(tmp_path):
+    case = pair("flip", ring0=1, ring1=1, layer_switch=(False, True),
+                layer_switch_write="token-write:1:0")
+    placed = build_case(case, tmp_path)
+    assert [job.layer_switch for job in placed] == [False, True]
+    lines = program(tmp_path)
+    start = lines.index("W 098 00000001")
+    assert lines[start + 1].startswith("WAIT_TOUCH AW ")
+    assert lines[start + 2:start + 6] == ["W 008 00000009", "R 008 00000009 0000000F",
+                                          "W 088 00000001", "R 088 00000001 0000000F"]
+    with pytest.raises(ValueError):
+        build_case(pair("flip_two", layer_switch_write="token-write"), tmp_path / "two")
