@@ -72,6 +72,13 @@ start: select -set token w:u_h.u_cmd.g_ses?0?.u_job.token w:u_h.u_cmd.g_ses?0?.u
 start: select -assert-count 8 @token
 start: setattr -unset init @token
 
+# sby runs only opt -fast on the smt2 model, so the covers get a full opt and
+# wreduce here, which removes about a fifth of the registers of those from
+# reset. With -keepdc every x bit stays a free value, as it was before.
+cover: opt -keepdc
+cover: wreduce -keepdc
+cover: opt_clean
+
 [files]
 rtl/pkg/sn_pkg.sv
 rtl/if/sn_ring_if.sv
