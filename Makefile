@@ -114,7 +114,8 @@ top-test:
 
 # Performance measurements at the maximum shape, outside CI (long runs)
 perf:
-	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200
+	$(PYTHON) dv/tests/run_top.py --tests dv/tests/perf_tests.txt --build-dir $(BUILD)/perf --timeout 7200; \
+	  status=$$?; $(PYTHON) dv/tests/perf_report.py --build-dir $(BUILD)/perf && exit $$status
 
 # Acceptance at the reference shape and three synthetic shapes up to the
 # maximum, outside CI (close to three hours with JOBS=2)
