@@ -491,7 +491,7 @@ spill (``abort_att_spill``). ``abort_status_slverr`` and
 four cycles after the response with ABORTED and ``RING_ERR``.
 ``audit_reset_abort_drain`` resets the engine mid-drain.
 
-``run_top.py -k abort`` selects 200 tests, 189 of release 1.0 and 11 with two
+``run_top.py -k abort`` selects 211 tests, 189 of release 1.0 and 22 with two
 rings. In the 189, with seed 1, the longest time to idle is 536 cycles
 (``abort_on_kv_spill_gaps``, 16 reads and 4 writes open), the shortest 18
 (``abort_on_attention``), and the sweeps at most 316. 107 of them check
@@ -617,16 +617,68 @@ the ring again and checks its next job in full. ``pair_reset_mid`` resets the
 engine at cycle 12,000 with both rings busy and runs the whole program again,
 with a ring 1 read in the first cycle after reset.
 
-Of the rules under Two rings in the interface specification, doorbells of both
-rings in one cycle and ``LAYER_SWITCH`` written while a job runs are reached in
-the ``cmd`` unit test. At the top level the doorbells come in back-to-back
-writes (``rings_doorbell_pair``). An error of one ring while the log holds the
-other's is tested in ``ring1_irq``. A fault while the other ring's descriptor
-read or status write is open rests on ``a_ring_rd_clear_at_flush`` and
-``a_ring_wr_clear_at_flush`` of ``sn_dma_chk`` in every test. No test runs two
-sessions with overlapping buffers, and both rings completing in one cycle is
-reached only in the ``csr`` unit test (Limits of the checks). The two-session
-block of the list takes about 213 s of CPU.
+The table gives the test that reaches each rule under Two rings in the
+interface specification. The ``meet_pair_`` tests were added for the rules
+that no top-level test reached before.
+
+=========================================================================  ==============================================================
+Requests that meet                                                         Test
+=========================================================================  ==============================================================
+Doorbells of both rings back to back, or both jobs ready in one cycle      ``rings_doorbell_pair`` (zero descriptors, both orders), every
+                                                                           ``pair_`` test (ring 0 first), ``cmd`` unit test (one cycle)
+A job ready while the other session is within a turn                       Turn check of every two-ring test, ``switch_doorbell_down_*``
+``ABORT`` of a parked job, or of one checked and not started               ``pair_abort_parked_r0``, ``pair_abort_parked_r1``,
+                                                                           ``pair_abort_waiting_r1``
+``ABORT`` of the outgoing session before its save writes are answered      ``pair_abort_in_save``
+``ABORT`` of the incoming session after the save writes are answered       ``pair_abort_in_tables``, ``pair_abort_in_restore``
+``ABORT`` of the incoming session with save writes still out               ``meet_pair_abort_incoming_in_save``
+``ABORT`` of both rings in back-to-back writes                             ``pair_abort_both``
+Fault while the other ring's descriptor read is open                       ``meet_pair_fault_desc_read``
+Fault while the other ring's status write is open                          ``meet_pair_fault_status_write``
+Both rings complete in one cycle                                           ``csr`` unit test only
+Error of one ring while the log holds the other's                          ``ring1_irq``
+``LAYER_SWITCH`` written while a job of its ring runs                      ``meet_pair_layer_switch_write``, ``cmd`` unit test
+Buffers of the two sessions overlap                                        None
+A job reads bytes that a job of the other ring writes                      None
+=========================================================================  ==============================================================
+
+The two fault tests place the fault by bus timing, with 150 cycles of read
+latency. The faulting weight read goes out at doorbell + 13,655. In
+``meet_pair_fault_desc_read`` ring 1's doorbell follows ring 0's first read
+of the down matrix of layer 1, so its descriptor read goes out 7 cycles after
+the faulting read and returns behind its SLVERR. In
+``meet_pair_fault_status_write`` ring 1 runs a descriptor with ``MODE`` 3,
+and its status write goes out at doorbell + 13,783 and is answered at
++ 14,186. We read these cycles from ``+log_reads`` and ``+log_writes`` runs
+of the same cases. A change in the engine's timing can move the transfer out
+of the fault's drain without failing the test, so the windows must be checked
+again after such a change. In both tests ring 1's job must complete as it
+would alone. ``a_ring_rd_clear_at_flush`` and ``a_ring_wr_clear_at_flush`` of
+``sn_dma_chk`` are checked in these tests as in every other.
+
+``meet_pair_abort_incoming_in_save`` aborts ring 0 two cycles after ring 1
+issues its first save write, with write responses delayed by up to 40
+cycles. Ring 0's status write goes out among ring 1's save writes, and ring 1
+then goes on from its boundary. The generator option ``--layer-switch-write``
+writes both ``CTRL`` registers with ``LAYER_SWITCH`` inverted after a bus
+event. In ``meet_pair_layer_switch_write`` it does so after ring 0's first
+token write, while both jobs run. Ring 0's job, taken without layer
+switching, must never touch its ``SAVE`` span, and ring 1's job must still
+end its turn at every layer while ring 0 waits. A copy of the case with the
+writes moved ahead of the doorbells failed the ``SAVE`` span check, and with
+ring 1's write alone it failed the turn check.
+
+Some of these rules are checked only in part at the ports. The testbench does
+not check which session takes the first turn, and in the ``pair_`` tests
+ring 0's descriptor is read first anyway. Both rings complete on one edge only
+when the earlier of the two status write responses is an error and comes
+exactly two cycles before the other, because an error response ends its job
+two cycles later than OKAY. No generator option places the responses that
+way, and the two-ring host program checks only ``VALID`` of the log when both
+rings fail. The model refuses overlapping buffers, and the generator lets a
+job read only its own token buffer, so neither overlap nor a job that reads
+what the other ring wrote is placed. The two-session block of the list takes
+about 213 s of CPU, and the four ``meet_pair_`` tests add about 13 s.
 
 Ring 1 registers
 ~~~~~~~~~~~~~~~~
@@ -801,13 +853,60 @@ point of ``dv/coverage/cover_points.txt`` never hit. The cover points are
 - ties of the RMS sum at H = 16 on even and odd quotients, the largest root
 - a 4 KiB split, an odd accumulator block, a clipped panel, code 3
 - spill, fill, a flush in mid-operation, DECERR and SLVERR
+- a switch at a step end, a window end, a layer start and before the final
+  norm, a parked job resumed when the other ring's job ends, a new job started
+  at a swap
+- a table reload, a save and a restore of one row and of several rows
+- an ABORT in every state of the switch sequence
 
 ``make coverage-report``, which CI runs, applies the same merge and checks to
-the data of ``make test COVERAGE=1``. On the two-session RTL it reported
-97.6% of 4,205 lines and 95.8% of 2,160 branches, with no exclusions and 24 of
-24 cover points hit. The list has no cover points of the two sessions yet. Verilator 5.052 records no hits on case items in functions
-evaluated from continuous assignments, so a few such items in ``sn_wld_tbl``,
-``sn_spm`` and ``sn_ffn`` count as missed although they run.
+the data of ``make test COVERAGE=1``. In the clean CI run of this tree it
+reported 97.8% of 4,205 lines and 96.3% of 2,160 branches, with no exclusions
+and 49 of 49 cover points hit.
+Verilator 5.052 records no hits on case items in functions evaluated from
+continuous assignments, so a few such items in ``sn_wld_tbl``, ``sn_spm`` and
+``sn_ffn`` count as missed although they run.
+
+The switch points are in ``sn_cmd_switch_chk``, which is bound to
+``sn_cmd_sched`` and reads the scoring flag of each job loop and the fault
+code of each collector through ``sn_cmd``. An abort counts in the state the
+scheduler is in when the aborted ring's fault rises. Up to the swap we count
+an abort of either ring, because the outgoing ring's abort ends the switch and
+the incoming ring's abort sends it back (``c_incoming_gone``). After the swap
+only the incoming ring counts, since the parked outgoing ring no longer takes
+part. The steps of the switch map to the states of ``sn_cmd_sched`` as
+follows.
+
+==============  ====================================  ==============================================
+Step            States                                Tests with an ABORT in each state
+==============  ====================================  ==============================================
+Drain           ``SW_DRAIN``                          ``switch_abort_drain``
+Save            ``SW_SAVE``, ``SW_SAVE_WAIT``,        ``switch_abort_save``, ``pair_abort_in_save``,
+                ``SW_SAVE_END``                       ``switch_abort_save_end``
+Swap            ``SW_SWAP``                           ``switch_abort_swap``
+Shape           ``SW_SHAPE``, ``SW_SHAPE_WAIT``       ``switch_abort_shape``, ``switch_abort_shape_wait``
+Table reload    ``SW_TBL``, ``SW_TBL_WAIT``           ``switch_abort_tables``, ``pair_abort_in_tables``
+Restore         ``SW_RESTORE``, ``SW_RESTORE_WAIT``   ``switch_abort_restore``, ``pair_abort_in_restore``
+Resume          ``SW_RESUME``                         ``switch_abort_resume``
+Back to out     ``SW_BACK``                           ``switch_abort_back``
+==============  ====================================  ==============================================
+
+``SW_SAVE``, ``SW_TBL`` and ``SW_RESTORE`` offer one operation until it is
+taken, and the ``_WAIT`` state after each waits for its done. ``SW_SAVE_END`` waits until
+every save write is answered. ``SW_BACK`` follows when the incoming ring goes
+away before the swap, and the outgoing ring then goes on with its rows and
+tables on chip. A switch at a step or window end skips the save and the
+restore, and one that finds the table tag of the incoming model skips the
+reload. Most of these states last one cycle, so each ``switch_abort_`` test
+writes ``ABORT`` a fixed delay after a bus event of ring 1 (its first read of
+the down matrix of layer 0, or its first save write), found for the default
+timing. A change of the switch timing can move an abort out of its state,
+and the report then shows that point as never hit. ``switch_window_end``
+runs a scoring job of 20 tokens at C = 8 beside a ring 1 job and switches at a
+window end. The other switch, save and restore points are hit by the
+two-session tests above. The 50 tests that ``run_top.py -k pair_ -k switch_``
+selects passed with the coverage flags of ``make coverage`` and hit all 25 of
+these points, and the whole list hit all 49 points in the clean CI run.
 
 Formal
 ------
@@ -820,12 +919,22 @@ FAIL with a counterexample. The divider comparison (``formal-sim``) and the
 start check of the job loop proofs (``formal-start``) run in simulation beside
 the pool, and ``make formal-prove`` and ``make formal-planted`` run either
 half. Every proved property is also an assertion in a bound checker, so every
-test that contains the unit checks it too. On the two-session RTL all 43
-tasks passed, all 24 planted bugs were caught, and ``formal-sim`` and
-``formal-start`` passed. The ``top`` and ``drain`` abort tasks now run four
-and six steps deeper than in release 1.0, because an abort before the job
+test that contains the unit checks it too. On the two-session RTL all 51
+tasks passed and all 31 planted bugs were caught in one ``make formal-all``
+run at two jobs (2,399 s wall, 4,725 s CPU). The eight ``sched`` tasks took
+330 s of CPU and their seven planted bugs 210 s. In the clean CI run of this tree the
+whole of ``make formal`` passed again, with 51 of 51 tasks, 31 of 31 planted
+bugs, ``formal-sim`` and ``formal-start``, in 4,586 s of CPU. The ``top`` and
+``drain`` abort tasks now run four and six steps deeper than in release 1.0,
+because an abort before the job
 starts ends it without a flush, and the planted bug that keeps the flush in
 the collector is only seen with an abort in the first cycles of the job.
+
+The ``abort_loop`` cover tasks run ``opt -keepdc`` and ``wreduce -keepdc``
+at the end of their script, because sby optimizes the SMT model only with
+``opt -fast``. About a fifth of the registers of the covers from reset drop
+out, while every x bit stays a free value, so the covers reach the same steps
+in less solver time.
 
 Properties and depths
 ~~~~~~~~~~~~~~~~~~~~~
@@ -870,6 +979,20 @@ Task group           Property                                                   
                                                                                                                                from the start (yices)
 ``abort_quiet``      From reset or a flush until its unit takes an operation, no bus client of ``sn_wld``, ``sn_head`` or      Induction at 2 (bitwuzla), bounded
                      ``sn_spm`` raises a request or a write beat                                                               10 and cover 12 (yices)
+``sched``            ``sn_cmd_sched`` with both sessions free: a boundary hands the units over exactly when the other ring     Induction at 8 without
+                     waits (``a_turns_alternate``, ``a_no_switch_alone``), the outgoing session takes no turn back while that  ``a_turn_in_time``, bounded 40
+                     ring waits and a swap goes to it (``a_next_turn_other``, ``a_swap_to_waiting``), which holds the units    (bitwuzla), cover 24 (yices)
+                     within 17 cycles of the boundary (``a_turn_in_time``), a parked context is kept and handed back as it
+                     was parked (``a_parked_ctx``, ``a_resume_ctx``), an aborted parked job stops waiting at once and never
+                     resumes
+``sched_layer``      ``sn_cmd_layer`` with LAYER_SWITCH, parks and resumes: a boundary asks only with every unit and sink      Induction at 4 (yices), bounded 36
+                     empty and every write answered (``a_bnd_idle``), issues nothing while it waits (``a_bnd_quiet``), and     (abc bmc3)
+                     layers 1 to L-1 and the final norm start only after a go, a park or a resume (``a_layer_decided``)
+``sched_cmd``        ``sn_cmd`` with both rings: turns on the real boundary wiring, a parked session's job loop state,         Bounded 36 (abc bmc3)
+                     descriptor and layer context unchanged (``a_parked_stable``), no flush after the abort of a parked job
+``sched_ring``       Both walkers and collectors with the ring arbiter: an aborted parked job asks for its status write 6      Bounded 50 (abc bmc3), cover 24
+                     cycles after the abort (``a_parked_abort_status``), completes within 27 (``a_parked_abort_time``) and     (yices)
+                     never flushes (``a_parked_abort_quiet``)
 ===================  ========================================================================================================  ==================================
 
 The divider core of ``sn_rnd`` is used as built with narrowed parameters and
@@ -879,6 +1002,65 @@ one lane, because the lanes share only the per-vector divisor state. The
 numerator and every divisor from 1 to 4095 on all eight lanes. The FIFO
 harness tracks two words picked by their push index after reset or flush, and
 depth 3 makes the pointers wrap below a power of two.
+
+The ``sched`` groups take the two sessions of ``sn_cmd`` apart, so that each
+runs in seconds to a few minutes. ``sched`` runs ``sn_cmd_sched`` as built with
+each session as a small free model: a walker that asks for the units, a job
+that reaches step or layer boundaries, ends, faults or is aborted, and an
+owner that frees the units after its drain. Every answer the switch waits for
+(the drain flags, the shape, a table load, a save or restore block) comes
+within WAIT = 2 cycles, and a parked context holds 1 to 4 rows, so a save or
+a restore is one block. The hand-over then takes at most 17 cycles from the
+boundary to the cycle in which the waiting ring holds the units: 3 cycles of
+drain, 3 until the save block is taken and 3 until its done, 3 settle cycles,
+up to 2 more until both bus sides are idle, the swap, and the cycle after it.
+With a limit of 16 the bounded task fails. The induction leaves
+``a_turn_in_time`` out, because it would need the cycle count of every switch
+state, and the bounded task of depth 40 checks it for every boundary up to
+step 23 (the first can come in step 3).
+
+``sched_layer`` runs ``sn_cmd_layer`` as ``cmd_spill`` does and reuses its
+tracker and invariants. LAYER_SWITCH holds still for the proof, the
+scheduler answers go or park, and a resume comes only to an idle sequencer
+with every unit empty and a context of 1 to 256 rows whose layer lies inside
+the job. The bounded task reaches the boundary before the final norm of a
+one-layer job by step 34.
+
+``sched_cmd`` runs ``sn_cmd`` at C 4, H 1, F 16 and P_ROPE 4 with
+``sn_cmd_layer`` and ``sn_cmd_shape`` cut out. Their outputs are free and held
+to what the layer does that matters here: it issues no operation, ends only a
+run it took, and stops at a layer boundary only in a prefill of a job with
+LAYER_SWITCH. The bus answers every request in the cycle after it, each ring
+has two slots at base 0, and descriptors are small (L 1, H 1, F 16, V 64, C 2)
+with MODE, P and N free. The first layer park comes in step 20 and the other
+ring holds the units from step 27, so 36 steps hold a park, a whole switch
+and the start of the other session's turn. An abort in the very cycle in
+which the free units go to the parked job counts as an abort of the running
+job and flushes, as ``sn_cmd_fault`` intends, so the harness leaves it out.
+
+``sched_ring`` runs both walkers, their collectors and ``sn_cmd_ring_arb``
+wired as in ``sn_cmd``. Ownership, start grants, job ends, unit faults and bad
+tokens are free inputs held to the scheduler's rules, and every ring transfer,
+the idle flags and an open token write answer within WAIT = 2 cycles. An
+aborted parked job registers the fault, enters ``R_DRAIN`` and waits out its
+settle time, so it asks for the status write 6 cycles after the abort. In the
+worst case the other walker has just taken the ring bus for a descriptor
+read, which holds it for up to 12 cycles (the request and three beats), and
+the status request, its beat and its response take up to 9 more, which gives
+the 27 cycles. With a limit of 27 the task fails. The first parked abort can
+come in step 10, so depth 50 checks aborts up to step 22.
+
+Each of these properties is also a concurrent assertion of ``sn_cmd_chk``,
+checked in every test that contains ``sn_cmd``: ``a_turns_alternate``,
+``a_no_switch_alone``, ``a_next_turn_other``, ``a_swap_to_waiting``,
+``a_bnd_idle``, ``a_bnd_quiet``, ``a_layer_decided``, ``a_parked_stable``,
+``a_parked_abort_quiet`` and ``a_parked_abort_status``. The two cycle limits
+rest on the answer times of the harnesses and are checked only there. In
+simulation ``sn_cmd_abort_chk`` keeps the 2,000-cycle bound of the interface
+specification. ``make unit UNIT=cmd`` and ten ``pair_`` tests (the parked,
+waiting and restore aborts, a start while parked, ring 1 switching at step
+ends only, sliding cached jobs, rings of three jobs and a save fault) passed
+with these assertions.
 
 Spill rules
 ~~~~~~~~~~~
@@ -1062,6 +1244,13 @@ Row                Task                     Bug                                 
 ``abort-4``        ``abort_loop`` ``fill``  Collector disarmed once the job starts         ``a_abort_in_time``, step 147
 ``abort-5``        ``abort_loop`` ``fill``  Drained read bursts never leave the queue      ``a_abort_in_time``, step 147
 ``abort_quiet-1``  ``abort_quiet`` ``bmc``  Head fetch requests survive the flush          ``a_head_quiet``, step 5
+``sched-1``        ``sched`` ``bmc``        A parked job of the other ring is not waiting  ``a_turns_alternate``, step 9
+``sched-2``        ``sched`` ``bmc``        A step-end switch turns back after the drain   ``a_next_turn_other``, step 7
+``sched-3``        ``sched_layer`` ``bmc``  No boundary before the final norm              ``a_layer_decided``, step 34
+``sched-4``        ``sched_layer`` ``bmc``  Boundary asked before the layer is idle        ``a_bnd_idle``, step 34
+``sched-5``        ``sched_cmd`` ``bmc``    Every job loop sees the shared run end         ``a_parked_stable``, step 30
+``sched-6``        ``sched_ring`` ``bmc``   A walker without the units ignores its abort   ``a_parked_abort_status``, step 17
+``sched-7``        ``sched`` ``bmc``        Resume context read by the incoming ring       ``a_resume_ctx``, step 8
 =================  =======================  =============================================  =====================================
 
 In simulation, ``cmd_spill-1`` with ``a_ffn_after_spill`` removed stops every
@@ -1082,6 +1271,15 @@ a line that names a handshake, state, counter or flag). The table
 ``dv/mutants/mutants.tsv`` is committed before any run. A row leaves it only
 if it does not build or its line is gone, and new draws only add rows.
 
+Rows 33 to 42 were drawn over the two-session RTL alone, with
+``draw.py --since`` and the release 1.0 commit, which keeps only the lines that
+``git diff -U0`` shows as added or changed since that commit. Without
+``--since`` the pool and the draw are as before. ``--count 8 --seed 3`` gave
+rows 33 to 40. Each new row runs a unit test, and the eight rows that stayed
+took about 2,750 s of CPU in ``dv/mutants/run.py``, the runner of
+``make mutants``, with the coverage flags of CI but without its compiler
+cache. Almost all of it went to the builds.
+
 ``make mutants`` applies each row whose test is listed in
 ``dv/mutants/enabled.txt`` to a copy of the tree and runs that test through
 ``make unit`` or ``run_top.py``. A mutant is killed when the test fails,
@@ -1090,9 +1288,9 @@ simulation 900 s from the start of its first seed. A build error, a build or
 simulation past its limit and a failed case generation are runner errors,
 never kills, and each fails ``make mutants``. A row in
 ``dv/mutants/equivalent.txt`` is proved equal to the design with eqy on every
-run instead, and a waiver covers a surviving row only. The table has 31 rows:
-29 killed, 1 proved equivalent and 1 waived, on the two-session RTL as on
-release 1.0.
+run instead, and a waiver covers a surviving row only. The table has 39 rows:
+36 killed, 1 proved equivalent and 2 waived, as the clean CI run of this tree
+gave them. Rows 1 to 32 keep their release 1.0 outcomes.
 
 ==========  ==============  ====================================================================================================
 Row         Outcome         Note
@@ -1111,6 +1309,15 @@ Row         Outcome         Note
 32          Killed          Planted by hand, not drawn. ``sn_cmd_layer`` counts a spill as done in the cycle ``sn_spm`` takes
                             it, so the FFN norm and the gate matmul no longer wait for the spill. ``a_ffn_after_spill`` trusts
                             the same count and stays quiet, and ``kv_spill_ffn_aw_hold_l1`` stops on ``a_f_store_outside_spill``
+34 and 35   Left the table  The ``(!`` operator of ``draw.py`` wrote ``((``, which leaves a parenthesis open, so neither
+                            built. It now writes ``(``, and rows 41 and 42 were drawn in their place with
+                            ``draw.py --since`` and ``--count 1`` at seeds 4 and 5
+39          Waived          The reset value of ``panels_empty`` in ``sn_wld`` is never read. The mutant differs from the
+                            design only while ``rst_n`` is low and in the first cycle after it. ``sn_cmd_sched`` reads the
+                            flag only in ``SW_DRAIN``, and the same reset holds its switch in ``SW_IDLE`` through that cycle.
+                            eqy on ``sn_wld`` stopped at the 900 s limit. Its sat strategy passed the flag's partition,
+                            but a plain ``sat -seq`` run on the same miter shows the two flops apart after one cycle of
+                            reset, so we do not count that as a proof. A proof over ``sn_top`` was not run
 All others  Killed          By their unit test
 ==========  ==============  ====================================================================================================
 
@@ -1118,26 +1325,78 @@ Performance and acceptance
 --------------------------
 
 ``make perf`` runs ``dv/tests/perf_tests.txt`` at the maximum shape with a
-150-cycle memory and no backpressure, and reads the counters through APB. The
-prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The decode
-figure is the difference between a job of one step and one of two with the
-same seed and cached prefill, so it holds the second step alone. It is taken
-after a prompt of 8 tokens or of 255 (a full window of 256 that still reuses
-the cache). All seven jobs ran on the two-session RTL with ring 1 idle and
-gave the same counters as on release 1.0, cycle for cycle.
+150-cycle memory and no backpressure, and reads the counters through APB.
+``dv/tests/perf_report.py`` then prints every figure against its target, and
+it fails a figure that misses its target or lacks a passing job or a metric.
+The prefill figure is ``CNT_BUSY`` over ``CNT_BITLINEAR`` at T = 256. The
+decode figure is the difference between a job of one step and one of two with
+the same seed and cached prefill, so it holds the second step alone. It is
+taken after a prompt of 8 tokens or of 255 (a full window of 256 that still
+reuses the cache). These seven jobs ran on the two-session RTL with ring 1 idle
+and gave the same counters as on release 1.0, cycle for cycle.
 
-=======================================================  ============  ===================================================
-Figure                                                   Target        Measured
-=======================================================  ============  ===================================================
-Array busy in BitLinear cycles, prefill at T = 256       At least 70%  95.9%, 4,743,168 of 4,944,768 cycles
-                                                                       (``prefill_max_t256``)
-Cycles of a cached decode token over its bytes at 16     At most 1.25  1.09, 1,185,017 cycles for 17,460,016 bytes
-per cycle, full window of 256                                          (``decode_max_w256_gen2_kv`` less
-                                                                       ``decode_max_w256_gen1_kv``)
-The same at a window of 9                                At most 1.25  1.07, 941,064 cycles for 14,059,312 bytes
-                                                                       (``decode_max_gen2_kv`` less
-                                                                       ``decode_max_gen1_kv``)
-=======================================================  ============  ===================================================
+The two-session jobs run one model on both rings under ``+busy_check``. A
+switch figure compares an interleaved case with its ``_serial`` twin, in which
+``--ring1-doorbell-on idle`` holds ring 1's doorbell until ring 0 is idle. The
+twin therefore runs the same two jobs one after the other, with the same
+prompts, buffers and ``LAYER_SWITCH``. Cycles are ``CNT_CYCLES``, bytes are
+``CNT_RD_BYTES`` plus ``CNT_WR_BYTES``, and the switches of a run are its
+``session_turns`` less one.
+
+- Decode switch. Both rings run cached decode with layer switching after an
+  8-token prompt, at N = 2 and at N = 3. We take the extra cycles of each
+  interleaved run over its twin, and divide their difference between N = 3 and
+  N = 2 by the difference in switches (26), so the prefills and job starts
+  cancel. All but the two switches at step ends save and restore row T-1.
+  The ``decode_step_switch_`` jobs repeat this without layer switching, where
+  the sessions switch at step ends only and nothing is saved.
+- Prefill switch. Ring 0 runs a T = 256 prefill with layer switching, and ring
+  1's doorbell comes with ring 0's first read of the q matrix of layer 5. Ring
+  0 is parked before layer 6 while ring 1 runs an 8-token job without layer
+  switching, and is then restored. The cost is the ``CNT_CYCLES`` of
+  ``prefill_switch_t256`` less those of its twin. The save and restore bytes
+  are 256 rows of 80 H bytes each way (327,680), taken from the case, and the
+  byte counters of the two runs differ by exactly that. Note that the twin
+  fetches and checks ring 1's descriptor while ``BUSY`` is high, where the
+  interleaved run does it during ring 0's turn. This credits the switch with
+  about 204 cycles, the ``BUSY`` cycles before ring 1's first table read in a
+  bus trace of the two cases (``+log_reads +log_writes``). Without that credit
+  the switch would take about 42,020 cycles, 60 above its limit. The trace
+  puts about 300 cycles above the byte time into the save, 660 into the
+  restore (a memory latency at the start of each of its four 64-row blocks)
+  and 100 into the hand-overs.
+- Decode pair. The cycles of ``decode_switch_gen3`` less those of
+  ``decode_switch_gen2``, over their bytes at 16 per cycle. The difference
+  holds one cached token of each session with its 26 switches and their save
+  and restore bytes.
+- Prefill pair. Two T = 256 prefills run with layer switching on both rings, so
+  each is parked at every layer start while the other runs a layer.
+
+=======================================================  ==========================  ===================================================
+Figure                                                   Target                      Measured
+=======================================================  ==========================  ===================================================
+Array busy in BitLinear cycles, prefill at T = 256       At least 70%                95.9%, 4,743,168 of 4,944,768 cycles
+                                                                                     (``prefill_max_t256``)
+Cycles of a cached decode token over its bytes at 16     At most 1.25                1.09, 1,185,017 cycles for 17,460,016 bytes
+per cycle, full window of 256                                                        (``decode_max_w256_gen2_kv`` less
+                                                                                     ``decode_max_w256_gen1_kv``)
+The same at a window of 9                                At most 1.25                1.07, 941,064 cycles for 14,059,312 bytes
+                                                                                     (``decode_max_gen2_kv`` less
+                                                                                     ``decode_max_gen1_kv``)
+Switch between two cached decode sessions with layer     At most 1,000 cycles        370 cycles, 9,610 cycles for 26 switches
+switching                                                                            (``decode_switch_gen3`` and ``decode_switch_gen2``
+                                                                                     against their ``_serial`` twins)
+The same without layer switching                         At most 1,000 cycles        41 cycles, 82 cycles for 2 switches
+                                                                                     (``decode_step_switch_`` jobs)
+One switch at a layer start of a T = 256 prefill         Save and restore bytes/16   41,816 cycles against 41,960
+                                                         plus 1,000 cycles           (``prefill_switch_t256`` less
+                                                                                     ``prefill_switch_t256_serial``)
+Cycles of a pair of cached decode tokens, one per        At most 1.25                1.07, 1,893,634 cycles for 28,207,712 bytes
+session, over their bytes at 16 per cycle                                            (``decode_switch_gen3`` less
+                                                                                     ``decode_switch_gen2``)
+Array busy in BitLinear cycles, two interleaved          At least 70%                95.9%, 9,486,336 of 9,889,536 cycles
+prefills at T = 256                                                                  (``prefill_pair_t256_busy``)
+=======================================================  ==========================  ===================================================
 
 At the full window the decode step runs about 30,000 cycles further above its
 byte time than at a window of 9, close to twelve attentions over 256 positions
@@ -1176,11 +1435,15 @@ the checks). Its sampled jobs run as three parallel tests, and its extra
 scoring jobs give the maximum image a smaller C, with windows ending at 64 and
 80 (C = 64) and at 16, 24 and 32 (C = 16).
 
-``make accept JOBS=2`` passed all 20 tests in 2 hours 42 minutes, on RTL that
-differs from the release 1.0 RTL only in the layout-only parameters that ffn,
-nrm, rnd and head have since gained and in the move of the head post-processing
-into ``sn_head_post`` (Equivalence of the later RTL). The table gives the
-cycles of each test's last job and its minutes.
+``make accept JOBS=3`` passed all 21 tests on this tree in 3 hours 14
+minutes, on a machine shared with the full synthesis and other jobs. The 20
+jobs of one ring gave the same cycles as on release 1.0, and the table gives
+those cycles with the minutes of the release 1.0 run on an idle machine
+(``make accept JOBS=2``, 2 hours 42 minutes in all). ``acc_h7_pair`` puts a
+greedy job past the slide on ring 0 and a cached decode past the slide on ring
+1, each ring with its own model and ``LAYER_SWITCH`` set, so the sessions
+switch at layer starts and reload the tables at every switch. It ran 3,479,610
+cycles with 64 turns and took 6 minutes.
 
 ============================  ==========  =======  =======================  ==========  =======
 Test                          Cycles      Minutes  Test                     Cycles      Minutes
@@ -1226,8 +1489,20 @@ with ring 0's, before it, after a delay or on a bus event of ring 0's first
 job, and a ring 0 without layer switching sometimes gets junk or an unmapped
 ``SAVE``. The two-ring draws run under ``+busy_check``, because
 ``+counter_check`` models the cycles of ring 0 alone. The two-ring draws of
-seeds 1 to 4, 30 tests in all, passed on the two-session RTL. No long soak of
-the two-session RTL has been run.
+seeds 1 to 4, 30 tests in all, passed on the two-session RTL.
+
+Seeds 8, 24 and 26 then drew 40, 100 and 40 tests, of which 17, 30 and 14
+put jobs on both rings. All 61 two-ring draws passed, run by ``make soak`` or,
+where it did not report a verdict, by ``run_top.py`` on the same list and
+seed. They held 149 jobs (53 greedy, 35 sampled and 61 scoring). 17 ran on
+the cut build and 24 gave ring 1 a model of its own. 45 set ``LAYER_SWITCH``
+on at least one ring and 14 on both, 24 wrote ring 1's doorbell on a bus
+event of ring 0 and 8 wrote it first, 13 gave ring 0 junk or an unmapped
+``SAVE``, 27 set ``KV_EN`` and 3 reset the engine. The busiest test took 25
+turns. The runner stopped reporting partway through seeds 24 and 26, so of
+the 119 one-ring draws 44 passed with its verdict, 51 have only the verdict
+of their logs (``TEST PASSED`` and no error), and 24 of seed 24 were not run
+to the end. No long soak of the two-session RTL has been run.
 
 The results below ran on the release 1.0 RTL, before the two-ring draws. Seeds
 1, 2 and 3 ran 100, 250 and 200 tests with ``JOBS=2``, and all 550 passed. They
@@ -1280,6 +1555,31 @@ whole log of a failed stage is printed at the end. A stand-in ``make`` that
 failed ``make lint``, ``make formal`` or ``make coverage-report`` made the run
 exit with 1 and name that stage, while the other stages ran to their end.
 
+Most of the CPU time goes to the formal tasks, the top-level simulations and
+the C++ compiles of the Verilator models, so we keep the compiles cheap. The
+top-level model compiles at ``-O1`` (``-O2`` simulated no faster), and so do
+the unit testbenches, except those in ``UNIT_O0`` of the Makefile. Those
+compile at ``-O0`` because at ``-O1`` their compile costs more CPU than their
+runs gain, and ``spm`` and ``cmd`` start first. Their coverage files and run
+logs were the same at both levels. The figures below are CPU seconds of
+``make unit UNIT=<name> COVERAGE=1``, one unit at a time on a loaded machine
+with an empty cache.
+
+=====  =====  =====
+Unit   -O1    -O0
+=====  =====  =====
+cmd    288    124
+csr    118    60
+ffn    42     32
+spm    815    415
+=====  =====  =====
+
+``run_top.py`` generates each case in a process forked from a server that has
+already imported the model, which saves the interpreter start and the numpy
+import of every case, and the case files are the same byte for byte. It names
+the sources relative to the tree, so that a top-level mutant copy can take
+from ccache the objects that its mutation leaves unchanged.
+
 The clean run of release 1.0 took 15 minutes and 100 CPU minutes (user plus
 system) on an idle machine with 8 cores and 22 GB available, from a fresh clone
 with an empty HOME and only Debian's ``python3`` (3.13) on the PATH, inside the
@@ -1289,13 +1589,19 @@ in 15 (145 model tests, 12 unit testbenches, 418 of 418 top-level tests, the
 coverage figures and the 31 mutant rows). A run on two cores was not measured
 to its end, and its formal stage runs one task at a time.
 
-On the two-session tree ``.ci/run`` passed with an empty HOME on a machine
-that was also running other builds, in 40 minutes of wall time and 198 CPU
-minutes. Every stage passed: lint in 1 minute, formal in 19 (43 of 43 tasks,
-24 of 24 planted bugs), elaboration in 22, and the tests with 157 model tests,
-12 unit testbenches, 468 of 468 top-level tests, the coverage figures and the
-31 mutant rows. These times are not comparable with the targets, and no run on
-an idle machine has been made on this tree.
+A later clean run of the release 1.0 tree, with a cold compiler cache and only
+Debian's ``python3`` on the PATH, took 26.8 minutes and 184 CPU minutes.
+
+The release 1.1 tree was run the same way, from a fresh copy with an empty
+HOME, an empty compiler cache and only Debian's ``python3`` on the PATH, on 8
+cores with 21 GB available. It passed in 31.9 minutes of wall time and 198.6
+CPU minutes (11,505 s user and 412 s system). Every stage passed: lint in 1
+minute, formal in 19 (51 of 51 tasks, 31 of 31 planted bugs, 4,586 CPU
+seconds), elaboration in 20 with one read at a time, and the tests in 32 (159
+model tests, 12 unit testbenches, 483 of 483 top-level tests, the coverage
+figures and the 39 mutant rows). A gate-level build and test ran beside it for its
+first 27 minutes and a layout for its last 5, so the wall time is above that of
+an idle machine. The CPU figure is above the target of 160 minutes.
 
 Synthesis
 ---------
@@ -1317,27 +1623,29 @@ buffer and norm weights stay on macros in the cut build. ``memory_collect``
 counts 19,584 flop bits in the wrapper and 171 macros in the full build, and
 15,572 and 89 in the cut build.
 
-``make synth`` of the full build ran on RTL that differs from the release 1.0
-RTL only in checker files and in the layout-only parameters of ``sn_wld``
-(``BUILT_BANKS``, ``TBL_DEPTH``) and ``sn_spm`` (``AMAX_SLOTS``), whose
-defaults build the synthesized logic in a generate branch of its own, and in
-the later changes to ffn, nrm, rnd and head that the next section covers. It met
-2,220 ps at the WC corner with a worst setup slack of +192.3 ps and no failing
-endpoint, at 2,727,484 cells and 171 macros, with no latch and no problem from
-the Yosys check. The worst path runs in five levels from the scratchpad's read
-word select to the address pins of its bank macros. The run took 3 hours 8
-minutes, mostly on one core, and peaked at 12.1 GB.
+``make synth`` of the full build ran on the two-session RTL of this tree (its
+later changes touch checker files only). It met 2,220 ps at the WC corner with
+a worst setup slack of +200.6 ps and no failing endpoint, at 2,762,305 cells
+and 171 macros, with no latch and no problem from the Yosys check. The worst
+path still runs from the scratchpad's read word select to the address pins of
+its bank macros, and the worst ``rst_n`` path has +160.7 ps. The run took 3
+hours 5 minutes beside other jobs and peaked at 12.3 GB. Release 1.0 gave
++192.3 ps at 2,727,484 cells.
 
 =====  =========  ======  ======  =====  =======  ======  ======
 Unit   Cells      Flops   Macros  Unit   Cells    Flops   Macros
 =====  =========  ======  ======  =====  =======  ======  ======
-att    1,213,372  35,095  5       head   124,047  12,495  3
-tmx    434,018    19,160  20      rope   103,058  6,339   4
-rnd    227,571    19,513  0       wld    51,783   5,560   8
-spm    202,028    23,229  126     dma    50,288   8,777   0
-nrm    150,321    9,176   1       cmd    37,538   5,222   0
-ffn    130,305    11,619  4       csr    3,155    370     0
+att    1,197,889  35,095  5       head   129,884  12,495  3
+tmx    435,846    19,162  20      ffn    129,036  11,619  4
+rnd    226,373    19,513  0       rope   97,756   6,339   4
+spm    216,381    25,127  126     cmd    67,761   9,767   0
+nrm    151,035    9,176   1       dma    54,552   9,434   0
+wld    51,785     5,561   8       csr    4,007    453     0
 =====  =========  ======  ======  =====  =======  ======  ======
+
+cmd grows by 30,223 cells and 4,545 flops with the second ring walker, fault
+collector and job loop, the scheduler and the session contexts, and spm by
+14,353 cells and 1,898 flops with the save and restore path.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
@@ -1379,7 +1687,9 @@ be modelled as flops because its instance moved into a generate branch, 18,832
 signals were proved and 314 were left unproven, and the run on the whole of
 ``sn_head`` did not end within the time it was given. These runs are not part
 of ``make formal``. ``make perf`` ran again on the release 1.0 RTL and gave
-the same counters as before in all seven jobs.
+the same counters as before in all seven jobs. On the two-session tree
+``make accept`` and ``make synth`` ran on the present RTL of these units, so
+their figures no longer rest on these runs.
 
 Unit layout
 -----------
@@ -1535,6 +1845,20 @@ rnd_quant    Quantize stage of rnd, 2 of 8 lanes           15,506  +146.4    +28
 tmx          1 of 64 tile rows                             27,101  +134.2    +49.8    +626.2    +13.7    0    37 min        9.6 GB
 ===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
 
+On the two-session RTL only csr has been laid out again. It passed with 3,353
+cells, +95.9 ps of WC setup slack, +23.8 ps of WC hold, +284.6 ps of BC setup,
++22.2 ps of BC hold and no DRC violation, in 13 minutes 48 seconds on two
+route threads with a peak of 1.9 GB. Its row in the table above is that of
+release 1.0. The first cmd run, at the cut build of 26,852 cells after
+synthesis (16,107 after routing in release 1.0), reached the second iteration
+of detailed route at 40% after 2 hours 4 minutes, with 5,118 violations left,
+and was then killed for memory at a peak of 9.5 GB while the full synthesis ran
+beside it. We had marked the layout runs to be taken first on a shortage, so
+that the synthesis survived. The spm run was stopped in placement so that the CI run had the
+memory. Neither unit has a layout result on this RTL, and neither do dma, wld
+and tmx, whose RTL also changed. The rows of those five units above are those
+of release 1.0.
+
 The att time runs from global route and the head_sample time from clock tree
 synthesis, where a stopped run was resumed, and spm_kv ran on four cores. Cells
 count the standard cells after routing, with the hold buffers that repair
@@ -1582,7 +1906,10 @@ the access in the same cycle, and STATUS.BUSY reads ``ring.busy`` of
 ``sn_cmd``. These pairs are listed with the time left between the APB and unit
 budgets (888 ps and 444 ps). Every other unit boundary is registered. On the
 release 1.0 RTL the check passed for every unit of the table below, with no
-pair, each at its present size.
+pair, each at its present size. On the two-session RTL it passed for csr with
+14 pairs, among them ``ring1.busy`` to ``prdata`` and ``pslverr`` at the 444 ps
+budget, and for cmd and spm with no pair. dma, wld and tmx were not checked
+again.
 
 Netlist X check
 ~~~~~~~~~~~~~~~
@@ -1617,7 +1944,11 @@ rope         20,403  2                --     Pass
 ===========  ======  ===============  =====  ======
 
 Every run peaked at 0.4 GB or less. The spm, wld, tmx and rope runs ran beside
-the layouts, and their times were not recorded.
+the layouts, and their times were not recorded. The table gives the release 1.0
+runs. On the two-session RTL the check passed for csr (3,149 cells, 7 control
+outputs, ``ring1.enable`` and ``ring1.abort`` among them), cmd (26,852 cells, 23
+outputs, the busy, complete and ring error flags of both rings among them) and
+spm (27,284 cells, 25 outputs). dma, wld and tmx were not checked again.
 
 Synthesized units in the top-level test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1692,6 +2023,14 @@ ffn   96,789 (4)    Not recorded  440 s    Not recorded  70 s      Pass
 att   687,126 (5)   1,321 s       2,206 s  3.0 GB        775 s     Pass
 tmx   350,064 (20)  1,475 s       1,726 s  7.2 GB        60 s      Pass
 ====  ============  ============  =======  ============  ========  ======
+
+The table gives the release 1.0 runs. On the two-session RTL the cmd netlist
+(26,852 cells) passed in 212 s in all, with a build of 175 s, a peak of 0.7 GB
+and a test run of 36 s, and reported the same job of 67,859 cycles. The test
+has jobs on ring 0 alone, so the second ring of the netlist only idles.
+The spm netlist (165,491 cells and 46 macros, with ``sn_spm_save`` inside it)
+passed in 1,566 s in all, with a build of 1,219 s, a peak of 3.1 GB and a test
+run of 346 s, and reported the same job.
 
 Limits of the checks
 --------------------
@@ -1970,23 +2309,34 @@ Session properties of ``sn_cmd``
 ``a_turns_alternate``, ``a_switch_ops_only`` with its checks of the operation
 kinds, ``a_swap_empty`` and ``a_parked_stable`` in ``sn_cmd_chk`` are
 concurrent assertions checked in every simulation that contains ``sn_cmd``.
-No formal task proves them, so they hold only for the traffic of the tests.
+The ``sched`` tasks prove the turn rules on ``sn_cmd_sched`` alone by
+induction, and ``sched_cmd`` checks ``a_parked_stable`` on the whole of
+``sn_cmd`` to a depth of 36 only, with a bus that answers in one cycle and
+restricted descriptors (Formal, Properties and depths). ``a_switch_ops_only``
+and ``a_swap_empty`` have no formal task, so they hold only for the traffic of
+the tests. The cycle limits of the hand-over and of the parked abort are proved
+only for the answer times of their harnesses, and in simulation the abort
+rests on the 2,000-cycle check of ``sn_cmd_abort_chk``.
 
-Performance of two sessions
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Prefill switch margin
+~~~~~~~~~~~~~~~~~~~~~
 
-No performance figure of the two-session engine has been measured. This
-includes the cost of a switch between two sessions in cached decode, the
-decode time of a pair of sessions and the array busy share of a prefill beside
-a second session. Row 27 of the design review gives how the switch cost is to
-be measured.
+The prefill switch meets its limit by 144 cycles, and only because the serial
+twin spends about 204 ``BUSY`` cycles on ring 1's descriptor that the
+interleaved run hides (Performance and acceptance). Counted without that
+credit it would miss by about 60 cycles. Most of the excess is in the restore,
+which waits for each 64-row block to finish before it reads the next, so the
+read stream pays one memory latency per block. Reading the next block ahead
+would recover about 450 cycles, and has not been done.
 
-Results of release 1.0
-~~~~~~~~~~~~~~~~~~~~~~
+Sign-off runs not repeated
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make accept``, ``make synth``, ``make pnr``, ``make pnr-ports``,
-``make pnr-xcheck``, ``make gate-test``, the equivalence runs and soak seeds
-1, 2, 3, 11, 12 and 13 were not run again on the two-session RTL, so their
-figures above are those of the release 1.0 RTL. The change touched the RTL of
-csr, cmd, dma, spm, wld, tmx and the top, and the shared package and
-interfaces.
+``make accept``, ``make synth``, ``make gate-test`` for cmd and spm, and
+``make pnr-ports`` and ``make pnr-xcheck`` for csr, cmd and spm ran on this
+tree. ``make pnr`` ran again for csr only (Layout results), so the layouts of
+cmd, dma, spm, wld and tmx, the port and X checks of dma, wld and tmx, the
+gate tests of the other units and the equivalence runs are those of the release
+1.0 RTL. Soak seeds 1, 2, 3, 11, 12 and 13 were not run again on the
+two-session RTL.
+

@@ -8,9 +8,10 @@ ring over APB4, and the engine reads weights and tokens and writes logits,
 tokens and completions over a 128-bit AXI4 master. Everything runs on one
 clock, targeted at 450 MHz on ASAP7.
 
-This tree is release 1.0 with two interleaved sessions added. The figures
-below were measured on this tree, except where a row names the release 1.0
-RTL.
+This is release 1.1, which adds two interleaved sessions to release 1.0. The
+figures below were measured on this tree. Where a sign-off run has not been
+made again on the RTL that the sessions changed, it has no figure here and is
+listed under Known issues.
 
 ```
               APB4                                      AXI4 master
@@ -92,56 +93,59 @@ their logs in `build/ci`, and fails when any stage fails.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits, tokens and status equal to the model | every one | 468 of 468 top-level tests, 40 of them with jobs on both rings | `make test COVERAGE=1` |
-| Acceptance at four shapes up to the maximum | every logit and token | 20 of 20 tests, on the release 1.0 RTL before its later layout-only changes (doc/verification.rst, Equivalence of the later RTL) | `make accept` |
+| Logits, tokens and status equal to the model | every one | 483 of 483 top-level tests, 55 of them with jobs on both rings | `make test COVERAGE=1` |
+| Acceptance at four shapes up to the maximum, and a pair of sessions | every logit and token | 21 of 21 tests, one of them with jobs on both rings | `make accept` |
 | Array busy in BitLinear cycles, prefill at T=256, maximum shape, ring 1 idle | at least 70% | 95.9% | `make perf` |
 | Cached decode token over its bytes at 16 per cycle, maximum shape, window 256, ring 1 idle | at most 1.25 | 1.09 | `make perf` |
 | The same at a window of 9 | at most 1.25 | 1.07 | `make perf` |
-| Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 198 abort tests (178 for a ring 1 job) | `make test COVERAGE=1` |
+| Switch between two cached-decode sessions of one model, maximum shape | at most 1,000 cycles per switch | 370 cycles with layer switching, 41 without | `make perf` |
+| One switch at a layer start of a T=256 prefill | save and restore bytes/16 plus 1,000 cycles (41,960) | 41,816 cycles | `make perf` |
+| A pair of cached-decode tokens, one per session, over their bytes at 16 per cycle | at most 1.25 | 1.07 | `make perf` |
+| Array busy in BitLinear cycles, two T=256 prefills interleaved | at least 70% | 95.9% | `make perf` |
+| Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 209 measured aborts (178 for a ring 1 job) | `make test COVERAGE=1` |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
-| RTL lines and branches covered | 90% each | 97.6% of 4,205 lines, 95.8% of 2,160 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
-| Cover points of the test plan | every one | 24 of 24 | `make test COVERAGE=1`, `make coverage-report` |
-| Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 43 of 43 tasks, 24 of 24 bugs | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 29 killed, 1 equivalent, 1 waived | `make mutants` |
-| Clean `.ci/run`, eight cores, idle machine | 30 minutes wall, 160 minutes CPU | 15 minutes, 100 minutes, on the release 1.0 tree | `.ci/run` |
-| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +192.3 ps, on the release 1.0 RTL before its later layout-only changes | `make synth` |
-| Unit layout at WC and BC | no DRC, no negative slack | 18 of 18 pieces pass, on the release 1.0 RTL | `make pnr` |
+| RTL lines and branches covered | 90% each | 97.8% of 4,205 lines, 96.3% of 2,160 branches, no exclusions | `make test COVERAGE=1`, `make coverage-report` |
+| Cover points of the test plan | every one | 49 of 49 | `make test COVERAGE=1`, `make coverage-report` |
+| Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 51 of 51 tasks, 31 of 31 bugs | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 36 killed, 1 equivalent, 2 waived | `make mutants` |
+| Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 31.9 minutes, 198.6 CPU minutes, beside a gate-level test and a layout | `.ci/run` |
+| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth` |
+| Unit layout at WC and BC | no DRC, no negative slack | csr passes on this tree, and 12 pieces whose RTL did not change pass on release 1.0 | `make pnr` |
 
-The decode figure is the difference between a job of one step and one of two
-steps with the same cached prefill, so it holds the second step alone. The
-seven `make perf` jobs gave the same counters on this tree as on release 1.0.
-No figure of two sessions running together (switch cost, a pair of decode
-tokens, prefill busy) has been measured yet.
+The single-session decode figures are the difference between a job of one
+step and one of two with the same cached prefill, so they hold the second
+step alone. Each two-session switch figure compares the interleaved jobs with
+the same two jobs run one after the other, and the decode switch divides the
+difference between two step counts by the difference in switches, so the
+prompt prefills cancel (doc/verification.rst, Performance and acceptance).
 
 ## Place and route
 
-`make pnr` lays each unit out alone on ASAP7 at 2,220 ps (these runs used the
-release 1.0 RTL), a unit past about
+`make pnr` lays each unit out alone on ASAP7 at 2,220 ps, a unit past about
 20,000 cells at the reduced size that `syn/pnr/config.mk` gives it, and six
 blocks apart from their parents. Slack is in ps after detailed route, and
-every net is routed with a tap in every row.
+every net is routed with a tap in every row. csr was laid out on this tree.
+The other rows ran on release 1.0, whose RTL of those pieces is the same as in
+this tree apart from the shared package and interfaces, which gained constants
+and signals that those pieces do not use. cmd, dma, spm, wld and tmx changed for the two sessions and have no
+layout on their new RTL yet (Known issues).
 
 | Unit | Size laid out | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| csr | cut build | 2,462 | +123.2 | +22.5 | +296.5 | +17.5 | 0 | `make pnr UNIT=csr` |
-| cmd | cut build (C 32, H 4, F 336, P_ROPE 32) | 16,107 | +214.0 | +27.5 | +687.9 | +40.0 | 0 | `make pnr UNIT=cmd` |
-| dma | 2 of 4 data words | 31,791 | +265.4 | +56.9 | +560.7 | +42.1 | 0 | `make pnr UNIT=dma` |
+| csr | cut build | 3,353 | +95.9 | +23.8 | +284.6 | +22.2 | 0 | `make pnr UNIT=csr` |
 | nrm_scale | the RMS scale of nrm, whole | 14,043 | +399.4 | +39.0 | +959.4 | +23.4 | 0 | `make pnr UNIT=nrm_scale` |
 | rnd_vdiv | the vector divider of rnd, 1 of 8 lanes | 13,171 | +241.3 | +24.0 | +709.5 | +25.5 | 0 | `make pnr UNIT=rnd_vdiv` |
 | att | one head of four lanes, 20% utilization | 30,914 | +115.7 | +58.8 | +442.9 | +6.5 | 0 | `make pnr UNIT=att` |
 | head_sample | the sampler of head, whole, 20% utilization | 27,598 | +69.6 | +25.5 | +652.0 | +40.6 | 0 | `make pnr UNIT=head_sample` |
 | spm_kv | the K/V bank of spm, C 16, 32 of 128 codes of a line | 23,764 | +51.1 | +102.3 | +444.9 | +31.4 | 0 | `make pnr UNIT=spm_kv` |
-| wld | 2 of 8 slots of a panel line, 1 of 4 line banks, 8-beat table queue | 23,022 | +191.7 | +62.0 | +621.0 | +16.8 | 0 | `make pnr UNIT=wld` |
 | rope | 2 of 8 lanes, 30 ps hold repair margin | 22,189 | +216.3 | +63.3 | +653.3 | +14.2 | 0 | `make pnr UNIT=rope` |
-| spm | C 16, one vector lane, no K/V bank, maxima of 16 slots, 30 ps hold repair margin | 27,674 | +109.9 | +63.3 | +608.9 | +21.4 | 0 | `make pnr UNIT=spm` |
 | ffn | lane 4 of 8, one SIGMOID copy | 17,261 | +155.3 | +12.3 | +636.9 | +16.9 | 0 | `make pnr UNIT=ffn` |
 | nrm | scan lanes 0 and 1, divide lane 0, one-entry queues, no scale | 17,420 | +473.9 | +45.8 | +850.8 | +8.8 | 0 | `make pnr UNIT=nrm` |
 | head | H 2, 4 of 16 dot MACs, one embedding lane, no sampler or post-processing | 18,690 | +79.6 | +61.0 | +644.0 | +2.3 | 0 | `make pnr UNIT=head` |
 | head_post | the row post-processing of head, whole | 10,629 | +700.9 | +45.4 | +932.8 | +15.7 | 0 | `make pnr UNIT=head_post` |
 | rnd | 1 of 8 scale lanes, 32 of 84 alpha entries, no divider or quantize stage | 15,464 | +235.9 | +31.9 | +684.2 | +20.0 | 0 | `make pnr UNIT=rnd` |
 | rnd_quant | the quantize stage of rnd, 2 of 8 lanes | 15,506 | +146.4 | +28.1 | +618.3 | +25.1 | 0 | `make pnr UNIT=rnd_quant` |
-| tmx | 1 of 64 tile rows | 27,101 | +134.2 | +49.8 | +626.2 | +13.7 | 0 | `make pnr UNIT=tmx` |
 
 `doc/verification.rst` (Netlist checks) gives each unit's `make pnr-ports` and `make pnr-xcheck` result.
 
@@ -152,20 +156,21 @@ every net is routed with a tap in every row.
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
-| Sign-off runs on the release 1.0 RTL | `make accept`, `make synth`, `make pnr`, `make pnr-ports`, `make pnr-xcheck` and `make gate-test` have not run since csr, cmd, dma, spm, wld and tmx changed for two sessions (doc/verification.rst, Limits of the checks) |
-| Acceptance and synthesis before the layout-only changes | The release 1.0 layout-only parameters and the move of the head post-processing were proved equivalent for ffn, nrm and the head dot, but not in full for rnd (314 of 19,146 signals unproven) or the whole head (doc/verification.rst, Equivalence of the later RTL) |
-| Two-session figures not measured | The switch costs, the pair of cached-decode tokens and prefill busy with two sessions have no `make perf` job yet |
-| Two-session properties not proved | Turn alternation, switch-only operations, the empty weight path at a switch and the parked context are concurrent assertions run in simulation, with no formal proof (doc/verification.rst, Limits of the checks) |
+| Layout of the changed units | cmd, dma, spm, wld and tmx have no layout on their two-session RTL. The first cmd run was killed for memory in detailed route beside the full synthesis, and the spm run was stopped to leave memory to CI, so neither reached a second attempt. dma, wld and tmx were not started, and `make pnr-ports` and `make pnr-xcheck` were not run again for them (doc/verification.rst, Layout results) |
+| Two-session proofs | The turn rules are proved on the scheduler alone, while the parked context on the whole of `sn_cmd` and the parked abort are bounded checks with answer times fixed by their harnesses, and `a_switch_ops_only` and `a_swap_empty` have no formal task (doc/verification.rst, Limits of the checks) |
+| Prefill switch margin | The switch at a layer start of a T=256 prefill meets its limit by 144 cycles only with the 204 cycles that the serial comparison job spends on ring 1's descriptor, and would miss by about 60 without them. The restore waits for each 64-row block before reading the next (doc/verification.rst, Limits of the checks) |
+| Abort tests in one-cycle switch steps | The `switch_abort_` tests reach their switch states only at the default timing, so a change of timing can move an abort out of its state, which the coverage report then shows as a missed cover point (doc/verification.rst, Coverage) |
+| Gate test with one ring | The gate-level test runs jobs on ring 0 only, so the second ring of the cmd netlist only idles (doc/verification.rst, Synthesized units in the top-level test) |
+| Equivalence of mutants with a reset-value change | eqy passed a partition of the waived row 39 whose flops differ for one cycle after reset, which a plain Yosys `sat` run shows apart, so eqy proofs stand here only for combinational changes such as row 28 (doc/verification.rst, Mutants) |
 | Cycle checks with two rings | The testbench's cycle-exact model follows ring 0 alone, so the two-ring tests check the counters with `+busy_check` only (doc/verification.rst, Limits of the checks) |
 | Both rings completing in one cycle | Reached only in the csr unit test, because two APB writes cannot line up the two completions at the top level (doc/verification.rst, Limits of the checks) |
-| Soak of two sessions | 30 two-ring soak draws have run, with no long soak of the two-session RTL |
-| Cover points of two sessions | The cover point list has no switch, reload, save or restore points yet |
-| CI time of this tree | `.ci/run` passed on this tree only on a machine shared with other builds, so its wall and CPU time are not comparable with the targets |
+| Soak of two sessions | 91 two-ring soak draws have run, with no long soak of the two-session RTL (doc/verification.rst, Soak) |
+| CI time | A clean `.ci/run` of this tree took 198.6 CPU minutes against the target of 160, with the formal stage at 76 CPU minutes, and 31.9 minutes of wall time against 30. The changes that saved CPU (unit builds at `-O0`, a preloaded case generator, a leaner cover model) did not make up for the new tests, proofs and mutant rows, and the run shared the machine with other jobs (doc/verification.rst, Continuous integration) |
 | RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is our reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so these jobs of `make accept` are cut short (doc/verification.rst, Limits of the checks) |
 | Abort proof windows | The abort proofs are bounded and small, and aborts outside their windows rest on `sn_cmd_abort_chk` in simulation (doc/verification.rst, Limits of the checks) |
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items in functions evaluated from continuous assignments, so a few count as missed (doc/verification.rst, Coverage) |
-| Requests that meet | Some meeting points of the interface specification have no test (doc/verification.rst, Limits of the checks) |
+| Requests that meet | Some meeting points of the interface specification have no test, among them two sessions with overlapping buffers, a job reading what the other ring wrote, both rings completing on one edge at the ports and ring 1 rung first (doc/verification.rst, Limits of the checks and Two sessions) |
 | Counter checks | High counter words are only read at zero, and some abort tests do not check the counters to the cycle (doc/verification.rst, Limits of the checks) |
 | Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Limits of the checks) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
