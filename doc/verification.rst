@@ -1845,19 +1845,26 @@ rnd_quant    Quantize stage of rnd, 2 of 8 lanes           15,506  +146.4    +28
 tmx          1 of 64 tile rows                             27,101  +134.2    +49.8    +626.2    +13.7    0    37 min        9.6 GB
 ===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
 
-On the two-session RTL only csr has been laid out again. It passed with 3,353
-cells, +95.9 ps of WC setup slack, +23.8 ps of WC hold, +284.6 ps of BC setup,
-+22.2 ps of BC hold and no DRC violation, in 13 minutes 48 seconds on two
-route threads with a peak of 1.9 GB. Its row in the table above is that of
-release 1.0. The first cmd run, at the cut build of 26,852 cells after
+On the two-session RTL csr and cmd have been laid out again, and their rows in
+the table above are those of release 1.0.
+
+=====  ==========================  ======  ========  =======  ========  =======  ===  ============  ============
+Unit   Size laid out               Cells   WC setup  WC hold  BC setup  BC hold  DRC  Wall time     Peak memory
+=====  ==========================  ======  ========  =======  ========  =======  ===  ============  ============
+csr    Cut build                   3,353   +95.9     +23.8    +284.6    +22.2    0    13 min        1.9 GB
+cmd    Cut build                   28,340  +158.4    +31.8    +631.5    +43.8    0    See below     9.8 GB
+=====  ==========================  ======  ========  =======  ========  =======  ===  ============  ============
+
+csr ran on two route threads. The first cmd run, at 26,852 cells after
 synthesis (16,107 after routing in release 1.0), reached the second iteration
 of detailed route at 40% after 2 hours 4 minutes, with 5,118 violations left,
 and was then killed for memory at a peak of 9.5 GB while the full synthesis ran
 beside it. We had marked the layout runs to be taken first on a shortage, so
-that the synthesis survived. The spm run was stopped in placement so that the CI run had the
-memory. Neither unit has a layout result on this RTL, and neither do dma, wld
-and tmx, whose RTL also changed. The rows of those five units above are those
-of release 1.0.
+that the synthesis survived. The second run took up the first one's global
+route and ran detailed route alone in 35 minutes on five threads. The spm run
+was stopped in placement so that the CI run had the memory. spm, dma, wld and
+tmx, whose RTL also changed, have no layout result on this RTL, and their rows
+above are those of release 1.0.
 
 The att time runs from global route and the head_sample time from clock tree
 synthesis, where a stopped run was resumed, and spm_kv ran on four cores. Cells
@@ -2334,8 +2341,8 @@ Sign-off runs not repeated
 
 ``make accept``, ``make synth``, ``make gate-test`` for cmd and spm, and
 ``make pnr-ports`` and ``make pnr-xcheck`` for csr, cmd and spm ran on this
-tree. ``make pnr`` ran again for csr only (Layout results), so the layouts of
-cmd, dma, spm, wld and tmx, the port and X checks of dma, wld and tmx, the
+tree. ``make pnr`` ran again for csr and cmd only (Layout results), so the layouts
+of dma, spm, wld and tmx, the port and X checks of dma, wld and tmx, the
 gate tests of the other units and the equivalence runs are those of the release
 1.0 RTL. Soak seeds 1, 2, 3, 11, 12 and 13 were not run again on the
 two-session RTL.

@@ -111,7 +111,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Mutants | every row killed or proved equivalent, at most two waived | 36 killed, 1 equivalent, 2 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 31.9 minutes, 198.6 CPU minutes, beside a gate-level test and a layout | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth` |
-| Unit layout at WC and BC | no DRC, no negative slack | csr passes on this tree, and 12 pieces whose RTL did not change pass on release 1.0 | `make pnr` |
+| Unit layout at WC and BC | no DRC, no negative slack | csr and cmd pass on this tree, and 12 pieces whose RTL did not change pass on release 1.0 | `make pnr` |
 
 The single-session decode figures are the difference between a job of one
 step and one of two with the same cached prefill, so they hold the second
@@ -125,15 +125,17 @@ prompt prefills cancel (doc/verification.rst, Performance and acceptance).
 `make pnr` lays each unit out alone on ASAP7 at 2,220 ps, a unit past about
 20,000 cells at the reduced size that `syn/pnr/config.mk` gives it, and six
 blocks apart from their parents. Slack is in ps after detailed route, and
-every net is routed with a tap in every row. csr was laid out on this tree.
-The other rows ran on release 1.0, whose RTL of those pieces is the same as in
-this tree apart from the shared package and interfaces, which gained constants
-and signals that those pieces do not use. cmd, dma, spm, wld and tmx changed for the two sessions and have no
-layout on their new RTL yet (Known issues).
+every net is routed with a tap in every row. csr and cmd were laid out on this
+tree. The other rows ran on release 1.0, whose RTL of those pieces is the same
+as in this tree apart from the shared package and interfaces, which gained
+constants and signals that those pieces do not use. dma, spm, wld and tmx
+changed for the two sessions and have no layout on their new RTL yet (Known
+issues).
 
 | Unit | Size laid out | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | csr | cut build | 3,353 | +95.9 | +23.8 | +284.6 | +22.2 | 0 | `make pnr UNIT=csr` |
+| cmd | cut build (C 32, H 4, F 336, P_ROPE 32) | 28,340 | +158.4 | +31.8 | +631.5 | +43.8 | 0 | `make pnr UNIT=cmd` |
 | nrm_scale | the RMS scale of nrm, whole | 14,043 | +399.4 | +39.0 | +959.4 | +23.4 | 0 | `make pnr UNIT=nrm_scale` |
 | rnd_vdiv | the vector divider of rnd, 1 of 8 lanes | 13,171 | +241.3 | +24.0 | +709.5 | +25.5 | 0 | `make pnr UNIT=rnd_vdiv` |
 | att | one head of four lanes, 20% utilization | 30,914 | +115.7 | +58.8 | +442.9 | +6.5 | 0 | `make pnr UNIT=att` |
@@ -156,7 +158,7 @@ layout on their new RTL yet (Known issues).
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
-| Layout of the changed units | cmd, dma, spm, wld and tmx have no layout on their two-session RTL. The first cmd run was killed for memory in detailed route beside the full synthesis, and the spm run was stopped to leave memory to CI, so neither reached a second attempt. dma, wld and tmx were not started, and `make pnr-ports` and `make pnr-xcheck` were not run again for them (doc/verification.rst, Layout results) |
+| Layout of the changed units | dma, spm, wld and tmx have no layout on their two-session RTL. The spm run was stopped in placement to leave memory to CI, dma and wld were not started, and `make pnr-ports` and `make pnr-xcheck` were not run again for dma, wld and tmx (doc/verification.rst, Layout results) |
 | Two-session proofs | The turn rules are proved on the scheduler alone, while the parked context on the whole of `sn_cmd` and the parked abort are bounded checks with answer times fixed by their harnesses, and `a_switch_ops_only` and `a_swap_empty` have no formal task (doc/verification.rst, Limits of the checks) |
 | Prefill switch margin | The switch at a layer start of a T=256 prefill meets its limit by 144 cycles only with the 204 cycles that the serial comparison job spends on ring 1's descriptor, and would miss by about 60 without them. The restore waits for each 64-row block before reading the next (doc/verification.rst, Limits of the checks) |
 | Abort tests in one-cycle switch steps | The `switch_abort_` tests reach their switch states only at the default timing, so a change of timing can move an abort out of its state, which the coverage report then shows as a missed cover point (doc/verification.rst, Coverage) |
