@@ -1862,8 +1862,9 @@ and was then killed for memory at a peak of 9.5 GB while the full synthesis ran
 beside it. We had marked the layout runs to be taken first on a shortage, so
 that the synthesis survived. The second run took up the first one's global
 route and ran detailed route alone in 35 minutes on five threads. The spm run
-was stopped in placement so that the CI run had the memory. spm, dma, wld and
-tmx, whose RTL also changed, have no layout result on this RTL, and their rows
+was stopped in placement so that the CI run had the memory, and a tmx run
+started after CI was stopped in its first iteration of detailed route when the
+time ran out. spm, dma, wld and tmx, whose RTL also changed, have no layout result on this RTL, and their rows
 above are those of release 1.0.
 
 The att time runs from global route and the head_sample time from clock tree

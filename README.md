@@ -158,7 +158,7 @@ issues).
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
-| Layout of the changed units | dma, spm, wld and tmx have no layout on their two-session RTL. The spm run was stopped in placement to leave memory to CI, dma and wld were not started, and `make pnr-ports` and `make pnr-xcheck` were not run again for dma, wld and tmx (doc/verification.rst, Layout results) |
+| Layout of the changed units | dma, spm, wld and tmx have no layout on their two-session RTL. The spm run was stopped in placement to leave memory to CI, a late tmx run was stopped in its first iteration of detailed route for lack of time, dma and wld were not started, and `make pnr-ports` and `make pnr-xcheck` were not run again for dma, wld and tmx (doc/verification.rst, Layout results) |
 | Two-session proofs | The turn rules are proved on the scheduler alone, while the parked context on the whole of `sn_cmd` and the parked abort are bounded checks with answer times fixed by their harnesses, and `a_switch_ops_only` and `a_swap_empty` have no formal task (doc/verification.rst, Limits of the checks) |
 | Prefill switch margin | The switch at a layer start of a T=256 prefill meets its limit by 144 cycles only with the 204 cycles that the serial comparison job spends on ring 1's descriptor, and would miss by about 60 without them. The restore waits for each 64-row block before reading the next (doc/verification.rst, Limits of the checks) |
 | Abort tests in one-cycle switch steps | The `switch_abort_` tests reach their switch states only at the default timing, so a change of timing can move an abort out of its state, which the coverage report then shows as a missed cover point (doc/verification.rst, Coverage) |
