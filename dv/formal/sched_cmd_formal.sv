@@ -201,39 +201,28 @@ module sched_cmd_formal
   end
 
   // Ring writes: a status beat taken within WAIT cycles, answered within WAIT
-  logic ring_wr_data_due;
-  logic ring_wr_resp_due;
-  logic [AGE_W-1:0] ring_wr_age;
+  logic ring_wr_idle;
 
-  assign wr_ring.req_ready = !ring_wr_data_due && !ring_wr_resp_due &&
-      (ready_choice[1] || ring_wr_age == AGE_W'(WAIT));
-  assign wr_ring.data_ready = ring_wr_data_due && (ready_choice[2] || ring_wr_age == AGE_W'(WAIT));
-  assign dma_ctl.ring_wr_resp = ring_wr_resp_due && (resp_choice[0] || ring_wr_age == AGE_W'(WAIT));
   assign dma_ctl.ring_wr_ok = 1'b1;
   assign dma_ctl.ring_err = 1'b0;
   assign dma_ctl.ring_err_code = CODE_NONE;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_wr_data_due <= 1'b0;
-      ring_wr_resp_due <= 1'b0;
-      ring_wr_age <= '0;
-    end else begin
-      if (wr_ring.req_valid && wr_ring.req_ready) ring_wr_data_due <= 1'b1;
-      if (wr_ring.data_valid && wr_ring.data_ready) begin
-        ring_wr_data_due <= 1'b0;
-        ring_wr_resp_due <= 1'b1;
-      end
-      if (dma_ctl.ring_wr_resp) ring_wr_resp_due <= 1'b0;
-      if ((wr_ring.req_valid && !wr_ring.req_ready) ||
-          (ring_wr_data_due && !(wr_ring.data_valid && wr_ring.data_ready)) ||
-          (ring_wr_resp_due && !dma_ctl.ring_wr_resp)) begin
-        ring_wr_age <= ring_wr_age + 1'b1;
-      end else begin
-        ring_wr_age <= '0;
-      end
-    end
-  end
+  sched_wr_slave #(
+      .WAIT (WAIT),
+      .AGE_W(AGE_W)
+  ) u_ring_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(wr_ring.req_valid),
+      .req_ready(wr_ring.req_ready),
+      .data_valid(wr_ring.data_valid),
+      .data_ready(wr_ring.data_ready),
+      .resp(dma_ctl.ring_wr_resp),
+      .idle(ring_wr_idle),
+      .req_choice(ready_choice[1]),
+      .data_choice(ready_choice[2]),
+      .resp_choice(resp_choice[0])
+  );
 
   // Job reads: one beat per request (window tokens, random words)
   logic job_rd_due;
@@ -261,15 +250,9 @@ module sched_cmd_formal
   end
 
   // Job writes: token writes of one beat, each answered within WAIT cycles
-  logic job_wr_data_due;
-  logic job_wr_resp_due;
-  logic [AGE_W-1:0] job_wr_age;
   logic job_wr_resp;
+  logic job_wr_idle;
 
-  assign wr_job.req_ready = !job_wr_data_due && !job_wr_resp_due &&
-      (ready_choice[4] || job_wr_age == AGE_W'(WAIT));
-  assign wr_job.data_ready = job_wr_data_due && (ready_choice[5] || job_wr_age == AGE_W'(WAIT));
-  assign job_wr_resp = job_wr_resp_due && (resp_choice[1] || job_wr_age == AGE_W'(WAIT));
   assign dma_ctl.resp_token = job_wr_resp;
   assign dma_ctl.resp_row = 1'b0;
   assign dma_ctl.resp_last = 1'b1;
@@ -278,32 +261,26 @@ module sched_cmd_formal
   assign dma_ctl.err_code = CODE_NONE;
   assign dma_ctl.err_addr = '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_wr_data_due <= 1'b0;
-      job_wr_resp_due <= 1'b0;
-      job_wr_age <= '0;
-    end else begin
-      if (wr_job.req_valid && wr_job.req_ready) job_wr_data_due <= 1'b1;
-      if (wr_job.data_valid && wr_job.data_ready) begin
-        job_wr_data_due <= 1'b0;
-        job_wr_resp_due <= 1'b1;
-      end
-      if (job_wr_resp) job_wr_resp_due <= 1'b0;
-      if ((wr_job.req_valid && !wr_job.req_ready) ||
-          (job_wr_data_due && !(wr_job.data_valid && wr_job.data_ready)) ||
-          (job_wr_resp_due && !job_wr_resp)) begin
-        job_wr_age <= job_wr_age + 1'b1;
-      end else begin
-        job_wr_age <= '0;
-      end
-    end
-  end
+  sched_wr_slave #(
+      .WAIT (WAIT),
+      .AGE_W(AGE_W)
+  ) u_job_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(wr_job.req_valid),
+      .req_ready(wr_job.req_ready),
+      .data_valid(wr_job.data_valid),
+      .data_ready(wr_job.data_ready),
+      .resp(job_wr_resp),
+      .idle(job_wr_idle),
+      .req_choice(ready_choice[4]),
+      .data_choice(ready_choice[5]),
+      .resp_choice(resp_choice[1])
+  );
 
   // Bus state seen by sn_cmd
   assign dma_ctl.rd_idle = !job_rd_due && (desc_left == '0);
-  assign dma_ctl.wr_idle = !job_wr_data_due && !job_wr_resp_due && !ring_wr_data_due &&
-      !ring_wr_resp_due;
+  assign dma_ctl.wr_idle = job_wr_idle && ring_wr_idle;
 
   // Units answer within WAIT cycles and never fault. The weight path holds
   // nothing, because the cut sequencer issues no matmul.

@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top sched_ring_formal sn_pkg.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_fault.sv sched_ring_formal.sv
+read_slang --top sched_ring_formal sn_pkg.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_fault.sv sched_wr_slave.sv sched_ring_formal.sv
 prep -top sched_ring_formal
 
 [files]
@@ -24,4 +24,5 @@ rtl/if/sn_dma_wr_if.sv
 rtl/cmd/sn_cmd_ring.sv
 rtl/cmd/sn_cmd_ring_arb.sv
 rtl/cmd/sn_cmd_fault.sv
+dv/formal/sched_wr_slave.sv
 dv/formal/sched_ring_formal.sv

@@ -305,35 +305,24 @@ module sched_ring_formal
   end
 
   // Ring writes: the status beat taken and answered within WAIT cycles each
-  logic wr_data_due;
-  logic wr_resp_due;
-  logic [AGE_W-1:0] wr_age;
+  logic ring_wr_idle;
 
-  assign wr_ring.req_ready = !wr_data_due && !wr_resp_due && (ready_choice[1] || wr_age == AGE_W'(WAIT));
-  assign wr_ring.data_ready = wr_data_due && (ready_choice[2] || wr_age == AGE_W'(WAIT));
-  assign ring_wr_resp = wr_resp_due && (resp_choice || wr_age == AGE_W'(WAIT));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_data_due <= 1'b0;
-      wr_resp_due <= 1'b0;
-      wr_age <= '0;
-    end else begin
-      if (wr_ring.req_valid && wr_ring.req_ready) wr_data_due <= 1'b1;
-      if (wr_ring.data_valid && wr_ring.data_ready) begin
-        wr_data_due <= 1'b0;
-        wr_resp_due <= 1'b1;
-      end
-      if (ring_wr_resp) wr_resp_due <= 1'b0;
-      if ((wr_ring.req_valid && !wr_ring.req_ready) ||
-          (wr_data_due && !(wr_ring.data_valid && wr_ring.data_ready)) ||
-          (wr_resp_due && !ring_wr_resp)) begin
-        wr_age <= wr_age + 1'b1;
-      end else begin
-        wr_age <= '0;
-      end
-    end
-  end
+  sched_wr_slave #(
+      .WAIT (WAIT),
+      .AGE_W(AGE_W)
+  ) u_ring_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(wr_ring.req_valid),
+      .req_ready(wr_ring.req_ready),
+      .data_valid(wr_ring.data_valid),
+      .data_ready(wr_ring.data_ready),
+      .resp(ring_wr_resp),
+      .idle(ring_wr_idle),
+      .req_choice(ready_choice[1]),
+      .data_choice(ready_choice[2]),
+      .resp_choice(resp_choice)
+  );
 
   // Job bus of the owner: idle flags and an open token write, each low or
   // high for at most WAIT cycles in a row
@@ -341,7 +330,7 @@ module sched_ring_formal
   logic [RINGS-1:0][AGE_W-1:0] open_age;
 
   assign rd_idle = (idle_choice[0] || idle_age == AGE_W'(WAIT)) && (desc_left == '0);
-  assign wr_idle = (idle_choice[1] || idle_age == AGE_W'(WAIT)) && !wr_data_due && !wr_resp_due;
+  assign wr_idle = (idle_choice[1] || idle_age == AGE_W'(WAIT)) && ring_wr_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n || (rd_idle && wr_idle)) begin
