@@ -40,7 +40,7 @@
 
 /* Reset values */
 #define SN_ID_VALUE           0x534E5055u
-#define SN_VERSION_VALUE      0x00010001u
+#define SN_VERSION_VALUE      0x00010002u
 #define SN_VERSION_MAJOR(v)   (((v) >> 16) & 0xFFFFu)
 #define SN_VERSION_MINOR(v)   ((v) & 0xFFFFu)
 
@@ -82,6 +82,34 @@
 /* Job ring slots */
 #define SN_SLOT_BYTES         64u
 #define SN_SLOT_STATUS_OFFSET 48u
+
+/* Descriptor modes */
+#define SN_MODE_GREEDY        0u
+#define SN_MODE_SAMPLED       1u
+#define SN_MODE_SCORING       2u
+#define SN_MODE_BATCH_GREEDY  3u
+#define SN_MODE_BATCH_SAMPLED 4u
+
+/* Sequence block of a batched job, at SEQ1 (descriptor byte 44) */
+#define SN_DESC_SEQ1_OFFSET   44u
+#define SN_SEQ_BLOCK_BYTES    32u
+#define SN_SEQ_PN_OFFSET      0u
+#define SN_SEQ_TOKENS_OFFSET  4u
+#define SN_SEQ_LOGITS_OFFSET  8u
+#define SN_SEQ_KV_OFFSET      12u
+#define SN_SEQ_RAND_OFFSET    16u
+
+/* Status CODE word: the code, and in a batched job the source of the fault */
+#define SN_STATUS_CODE_MASK   0x000000FFu
+#define SN_STATUS_SRC_SHIFT   8u
+#define SN_STATUS_SRC_MASK    (3u << 8)
+#define SN_SRC_SHARED         0u
+#define SN_SRC_SEQ0           1u
+#define SN_SRC_SEQ1           2u
+
+/* GENERATED of a batched job, one count per sequence */
+#define SN_GENERATED_SEQ0(g)  ((g) & 0xFFFFu)
+#define SN_GENERATED_SEQ1(g)  (((g) >> 16) & 0xFFFFu)
 
 /* Completion codes */
 #define SN_CODE_OK             1u

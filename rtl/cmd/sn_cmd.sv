@@ -594,10 +594,12 @@ module sn_cmd
   // Job bus: the running session alone. Every job write is a token write.
   assign dma_rd.req_valid = j_rd_valid[run_sel];
   assign dma_rd.req_addr = j_rd_addr[run_sel];
+  assign dma_rd.req_src = SRC_SHARED;
   assign dma_rd.req_words = j_rd_words[run_sel];
   assign dma_ctl.wr_token = 1'b1;
   assign dma_wr.req_valid = j_wr_valid[run_sel];
   assign dma_wr.req_addr = j_wr_addr[run_sel];
+  assign dma_wr.req_src = SRC_SHARED;
   assign dma_wr.req_beats = j_wr_beats[run_sel];
   assign dma_wr.data_valid = j_wr_data_valid[run_sel];
   assign dma_wr.data = j_wr_data[run_sel];

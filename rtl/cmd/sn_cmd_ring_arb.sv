@@ -57,9 +57,11 @@ module sn_cmd_ring_arb
   assign sel = gnt[1];
   assign dma_rd.req_valid = rd_valid != '0;
   assign dma_rd.req_addr = rd_addr[sel];
+  assign dma_rd.req_src = SRC_SHARED;
   assign dma_rd.req_words = rd_words[sel];
   assign dma_wr.req_valid = wr_valid != '0;
   assign dma_wr.req_addr = wr_addr[sel];
+  assign dma_wr.req_src = SRC_SHARED;
   assign dma_wr.req_beats = wr_beats[sel];
   assign dma_wr.data_valid = wr_data_valid[sel] && gnt[sel];
   assign dma_wr.data = wr_data[sel];

@@ -47,7 +47,7 @@ module sn_csr
   localparam logic [11:0] RING_STRIDE = 12'h080;
 
   localparam logic [31:0] ID_VALUE = 32'h534e_5055;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // Field positions
   localparam int CTRL_ENABLE = 0;

@@ -388,7 +388,9 @@ module sn_dma
   assign ctl.err = err_q;
   assign ctl.err_code = err_code_q;
   assign ctl.err_addr = err_addr_q;
+  assign ctl.err_src = SRC_SHARED;
   assign ctl.resp_ok = wr_resp_ok;
+  assign ctl.resp_src = SRC_SHARED;
 
   // Ring error merge, built like the one above. A read error goes first and a
   // write error of the same cycle follows one cycle later. Each ring client

@@ -490,6 +490,7 @@ module sn_head
 
   assign dma_wr.req_valid = wr_req;
   assign dma_wr.req_addr = op_addr;
+  assign dma_wr.req_src = SRC_SHARED;
   assign dma_wr.req_beats = wr_beats;
   assign dma_wr.data_valid = out_valid && wr_open;
   assign dma_wr.data = out_beat;

@@ -112,6 +112,7 @@ module sn_head_fetch
   end
 
   assign dma_rd.req_valid = req_valid;
+  assign dma_rd.req_src   = SRC_SHARED;
 
   // Kind of each request, popped on its last beat
   sn_fifo #(

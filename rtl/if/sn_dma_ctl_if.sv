@@ -11,6 +11,9 @@ interface sn_dma_ctl_if;
   logic err;
   code_e err_code;
   logic [ADDR_W-1:0] err_addr;
+  // Source of the request that err and the counted responses belong to
+  src_e err_src;
+  src_e resp_src;
 
   // The cmd write client carries a token write while wr_token is high. Every
   // response to a token write or to a burst of a head write (one logits row)
@@ -39,10 +42,12 @@ interface sn_dma_ctl_if;
       input err,
       input err_code,
       input err_addr,
+      input err_src,
       input resp_token,
       input resp_row,
       input resp_last,
       input resp_ok,
+      input resp_src,
       input ring_err,
       input ring_err_code,
       input ring_wr_resp,
@@ -57,10 +62,12 @@ interface sn_dma_ctl_if;
       output err,
       output err_code,
       output err_addr,
+      output err_src,
       output resp_token,
       output resp_row,
       output resp_last,
       output resp_ok,
+      output resp_src,
       output ring_err,
       output ring_err_code,
       output ring_wr_resp,

@@ -7,6 +7,7 @@ interface sn_dma_rd_if;
   logic req_ready;
   logic [ADDR_W-1:0] req_addr;
   logic [DMA_WORDS_W-1:0] req_words;
+  src_e req_src;
 
   logic data_valid;
   logic [BEAT_W-1:0] data;
@@ -17,6 +18,7 @@ interface sn_dma_rd_if;
       output req_valid,
       output req_addr,
       output req_words,
+      output req_src,
       input req_ready,
       input data_valid,
       input data,
@@ -28,6 +30,7 @@ interface sn_dma_rd_if;
       input req_valid,
       input req_addr,
       input req_words,
+      input req_src,
       output req_ready,
       output data_valid,
       output data,

@@ -7,6 +7,7 @@ interface sn_dma_wr_if;
   logic req_ready;
   logic [ADDR_W-1:0] req_addr;
   logic [DMA_BEATS_W-1:0] req_beats;
+  src_e req_src;
 
   logic data_valid;
   logic data_ready;
@@ -18,6 +19,7 @@ interface sn_dma_wr_if;
       output req_valid,
       output req_addr,
       output req_beats,
+      output req_src,
       input req_ready,
       output data_valid,
       output data,
@@ -30,6 +32,7 @@ interface sn_dma_wr_if;
       input req_valid,
       input req_addr,
       input req_beats,
+      input req_src,
       output req_ready,
       input data_valid,
       input data,

@@ -19,6 +19,10 @@ package sn_pkg;
   // Sessions, one per ring
   localparam int RINGS = 2;
 
+  // Sequences of a batched job
+  localparam int SEQS = 2;
+  localparam int SEQ_BLOCK_BYTES = 32;
+
   // Array and lane geometry
   localparam int TILE_ROWS = 64;
   localparam int TILE_COLS = 32;
@@ -96,11 +100,21 @@ package sn_pkg;
     CODE_ABORTED = 8'd7
   } code_e;
 
-  typedef enum logic [1:0] {
-    MODE_GREEDY  = 2'd0,
-    MODE_SAMPLED = 2'd1,
-    MODE_SCORING = 2'd2
+  typedef enum logic [2:0] {
+    MODE_GREEDY        = 3'd0,
+    MODE_SAMPLED       = 3'd1,
+    MODE_SCORING       = 3'd2,
+    MODE_BATCH_GREEDY  = 3'd3,
+    MODE_BATCH_SAMPLED = 3'd4
   } mode_e;
+
+  // Traffic source of a bus request, reported with its errors and responses
+  // and in the status of a batched job
+  typedef enum logic [1:0] {
+    SRC_SHARED = 2'd0,
+    SRC_SEQ0   = 2'd1,
+    SRC_SEQ1   = 2'd2
+  } src_e;
 
   // Matrices in image order
   typedef enum logic [2:0] {
@@ -181,6 +195,11 @@ package sn_pkg;
     logic [TOKEN_W-1:0] token;
     logic [ADDR_W-1:0] addr;
     logic [31:0] rand_word;
+    logic seq;
+    logic [BCOUNT_W-1:0] split;
+    logic [POS_W-1:0] row1;
+    logic [ADDR_W-1:0] addr1;
+    logic [31:0] rand_word1;
   } op_t;
 
   // Job shape and section addresses, static while a job runs
@@ -208,6 +227,8 @@ package sn_pkg;
     logic [ADDR_W-1:0] logits_base;
     logic [ADDR_W-1:0] kv_base;
     logic [ADDR_W-1:0] rand_base;
+    logic batched;
+    logic [ADDR_W-1:0] kv_base1;
   } job_t;
 
   // Save area of a session: C rows of D 20-bit values, packed without gaps,
@@ -217,6 +238,7 @@ package sn_pkg;
 
   // Epilogue beat, eight values of one row and the tags that travel with them
   typedef struct packed {
+    logic seq;
     logic [POS_W-1:0] row;
     logic [SLOT_W-1:0] slot;
     logic [FDIM_W-1:0] col;

@@ -414,10 +414,12 @@ module sn_spm_save
   // Bus clients. The idle side drives no valid, so the valids are merged.
   assign dma_rd.req_valid = spill_rd_valid || restore_rd_valid;
   assign dma_rd.req_addr = active ? request_addr : spill_rd_addr;
+  assign dma_rd.req_src = SRC_SHARED;
   assign dma_rd.req_words = active ? row_bus_words : spill_rd_words;
 
   assign dma_wr.req_valid = spill_wr_valid || save_wr_valid;
   assign dma_wr.req_addr = active ? request_addr : spill_wr_addr;
+  assign dma_wr.req_src = SRC_SHARED;
   assign dma_wr.req_beats = active ? DMA_BEATS_W'(row_beats) : spill_wr_beats;
   assign dma_wr.data_valid = spill_wr_data_valid || save_data_valid;
   assign dma_wr.data = active ? pack[BEAT_CHUNKS-1:0] : spill_wr_data;

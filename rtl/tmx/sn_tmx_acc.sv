@@ -326,6 +326,7 @@ module sn_tmx_acc
   assign queue_in = '{
           value: value,
           tags: '{
+              seq: 1'b0,
               row: row_row,
               slot: row_slot,
               col: row_out_base + FDIM_W'({group, 3'd0}),

@@ -213,6 +213,7 @@ module sn_wld #(
   // One read client port for both
   assign dma_rd.req_valid = tbl_busy ? tbl_req_valid : mm_req_valid;
   assign dma_rd.req_addr  = tbl_busy ? tbl_req_addr : mm_req_addr;
+  assign dma_rd.req_src   = SRC_SHARED;
   assign dma_rd.req_words = tbl_busy ? tbl_req_words : mm_req_words;
 
   // Unpack into lines
