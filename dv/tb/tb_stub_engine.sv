@@ -119,7 +119,7 @@ module tb_stub_engine #(
     mapped = 1'b1;
     case (paddr[11:2])
       10'h000: prdata = 32'h534E5055;
-      10'h001: prdata = 32'h00010001;
+      10'h001: prdata = 32'h00010002;
       10'h002, 10'h022: prdata = {28'h0, layer_switch[ring_page], 2'b00, enable[ring_page]};
       10'h003, 10'h023:
       prdata = {

@@ -89,7 +89,7 @@ def test_program_of_two_rings(tmp_path):
     case = pair("program", layer_switch=(False, True), ring1_doorbell=-300)
     build_case(case, tmp_path)
     lines = program(tmp_path)
-    assert "R 004 00010001 FFFFFFFF" in lines
+    assert "R 004 00010002 FFFFFFFF" in lines
     assert lines.index("W 090 00008000") < lines.index("W 088 00000009")
     assert "R 008 00000001 0000000F" in lines and "R 088 00000009 0000000F" in lines
 

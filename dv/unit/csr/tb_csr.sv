@@ -25,7 +25,7 @@ module tb_csr;
   localparam logic [11:0] RING_STRIDE = 12'h080;
 
   localparam logic [31:0] ID_VALUE = 32'h534e_5055;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
   localparam logic [31:0] ERR_VALID = 32'h8000_0000;
   localparam logic [31:0] ERR_RING_ERR = 32'h0000_0100;
   localparam logic [31:0] ERR_RING1 = 32'h0000_0200;
