@@ -9,7 +9,9 @@
 // same cycle) ends its job without a flush. The flush waits while a token
 // write has its request accepted but not yet its data beat, and while either
 // walker has a ring transfer outstanding, so the bus never holds half a write
-// and never drops ring traffic when it drains.
+// and never drops ring traffic when it drains. We also keep the source of the
+// fault for the status of a batched job: the tag of an errored burst, the
+// sequence of a bad token, and shared for unit faults, aborts and fetches.
 module sn_cmd_fault
   import sn_pkg::*;
 #(
@@ -36,8 +38,10 @@ module sn_cmd_fault
     input logic dma_err,
     input code_e dma_err_code,
     input logic [ADDR_W-1:0] dma_err_addr,
+    input src_e dma_err_src,
     input logic token_err,
     input logic [SEQ_W-1:0] token_err_index,
+    input logic token_err_seq,
     input logic ring_abort,
     input logic flush_hold,
 
@@ -46,6 +50,7 @@ module sn_cmd_fault
     output code_e fault_code,
     output logic [31:0] fault_detail,
     output logic fault_ring_err,
+    output src_e fault_src,
     output logic flush,
     output logic flush_pending,
     output logic code_open
@@ -55,6 +60,7 @@ module sn_cmd_fault
   code_e hit_code;
   logic [31:0] hit_detail;
   logic hit_ring_err;
+  src_e hit_src;
 
   // Pick this cycle's source
   always_comb begin
@@ -62,6 +68,7 @@ module sn_cmd_fault
     hit_code = CODE_ABORTED;
     hit_detail = '0;
     hit_ring_err = 1'b0;
+    hit_src = SRC_SHARED;
     if (fetching && desc_err) begin
       hit_code = ring_err ? ring_err_code : CODE_AXI_SLVERR;
       hit_detail = slot_addr;
@@ -69,6 +76,7 @@ module sn_cmd_fault
     end else if (dma_err) begin
       hit_code   = dma_err_code;
       hit_detail = dma_err_addr;
+      hit_src    = dma_err_src;
     end else if (unit_fault != '0) begin
       hit_code = CODE_NONE;
       for (int unit = UNITS - 1; unit >= 0; unit--) begin
@@ -80,6 +88,7 @@ module sn_cmd_fault
     end else if (token_err) begin
       hit_code   = CODE_BAD_TOKEN;
       hit_detail = 32'(token_err_index);
+      hit_src    = token_err_seq ? SRC_SEQ1 : SRC_SEQ0;
     end else if (!ring_abort) begin
       hit = 1'b0;
     end
@@ -92,6 +101,7 @@ module sn_cmd_fault
       fault_code <= CODE_NONE;
       fault_detail <= '0;
       fault_ring_err <= 1'b0;
+      fault_src <= SRC_SHARED;
       flush <= 1'b0;
       flush_pending <= 1'b0;
       code_open <= 1'b0;
@@ -102,6 +112,7 @@ module sn_cmd_fault
         fault_code <= hit_code;
         fault_detail <= hit_detail;
         fault_ring_err <= hit_ring_err;
+        fault_src <= hit_src;
         flush_pending <= owner;
         code_open <= fetching && desc_err && !ring_err;
       end

@@ -8,7 +8,10 @@
 // descriptor, an abort of a parked or waiting job) has no traffic of its own
 // outstanding and goes to its status write without a flush. The ring bus
 // clients are shared with the other walker, one transfer at a time, and the
-// completion waits for the status write's own response.
+// completion waits for the status write's own response. A batched job (modes
+// 3 and 4) also reads its sequence block right after the descriptor, with the
+// same error handling, and reports the fault source and both token counts in
+// its status block.
 module sn_cmd_ring
   import sn_pkg::*;
 #(
@@ -78,6 +81,7 @@ module sn_cmd_ring
     input code_e fault_code,
     input logic [31:0] fault_detail,
     input logic fault_ring_err,
+    input src_e fault_src,
 
     // Descriptor fields
     output mode_e mode,
@@ -98,6 +102,15 @@ module sn_cmd_ring
     output logic layer_switch,
     output logic [ADDR_W-1:0] save_addr,
 
+    // Sequence 1 of a batched job, from the sequence block
+    output logic batched,
+    output logic [SEQ_W-1:0] prompt1,
+    output logic [SEQ_W-1:0] count1,
+    output logic [ADDR_W-1:0] tokens1,
+    output logic [ADDR_W-1:0] logits1,
+    output logic [ADDR_W-1:0] kv1,
+    output logic [ADDR_W-1:0] random1,
+
     // Scheduler: start request and grant, ownership of the units, and the
     // end of the owner's drain that frees them
     output logic start_req,
@@ -109,6 +122,7 @@ module sn_cmd_ring
     output logic job_start,
     input logic job_done,
     input logic [SEQ_W-1:0] generated,
+    input logic [SEQ_W-1:0] generated1,
     input logic [SEQ_W-1:0] scored
 );
 
@@ -116,6 +130,9 @@ module sn_cmd_ring
   localparam int DESC_BEATS = 3;
   localparam int SETTLE = 4;
   localparam int STATUS_OFFSET = 48;
+  localparam int SEQ_WORDS = SEQ_BLOCK_BYTES / 4;
+  localparam int SEQ_BEATS = SEQ_BLOCK_BYTES / BEAT_BYTES;
+  localparam int MODE_TOP = 4;
 
   typedef enum logic [4:0] {
     R_IDLE,
@@ -135,12 +152,20 @@ module sn_cmd_ring
     R_STATUS_ERR,
     R_STATUS_ERR2,
     R_COMPLETE,
-    R_GAP
+    R_GAP,
+    R_SEQ_REQ,
+    R_SEQ_DATA,
+    R_SEQ_END
   } state_e;
 
   state_e state;
   logic [1:0] beat;
   logic [DESC_BEATS-1:0][BEAT_W-1:0] desc;
+  logic [BEAT_W+31:0] seq_block;
+  logic [ADDR_W-1:0] seq_addr;
+  logic seq_read;
+  logic seq_aligned;
+  src_e complete_src;
   logic [7:0] mode_raw;
   logic [7:0] layers_raw;
   logic [7:0] heads_raw;
@@ -149,6 +174,7 @@ module sn_cmd_ring
   logic [15:0] window_raw;
   logic [15:0] p_rope_raw;
   logic [SEQ_W:0] total;
+  logic [SEQ_W:0] total1;
   logic [2:0] settle;
   code_e code;
   logic fetch_stopped;
@@ -166,6 +192,7 @@ module sn_cmd_ring
   logic ok_p_rope;
   logic ok_prompt;
   logic ok_addr;
+  logic ok_seq;
   logic desc_ok;
 
   // Fields
@@ -184,6 +211,13 @@ module sn_cmd_ring
   assign logits = desc[1][127:96];
   assign kv = desc[2][31:0];
   assign random = desc[2][63:32];
+  assign seq_addr = desc[2][127:96];
+  assign prompt1 = seq_block[15:0];
+  assign count1 = seq_block[31:16];
+  assign tokens1 = seq_block[63:32];
+  assign logits1 = seq_block[95:64];
+  assign kv1 = seq_block[127:96];
+  assign random1 = seq_block[159:128];
 
   // LAYER_SWITCH as it stands in the cycle the slot is taken, and SAVE kept
   // only for a job taken with it set
@@ -201,7 +235,9 @@ module sn_cmd_ring
     end
   end
 
-  assign mode = mode_e'(mode_raw[1:0]);
+  assign mode = mode_e'(mode_raw[2:0]);
+  assign batched = (mode_raw == 8'(MODE_BATCH_GREEDY)) || (mode_raw == 8'(MODE_BATCH_SAMPLED));
+  assign seq_read = batched && (seq_addr[3:0] == '0);
   assign layers = (LAYER_W + 1)'(layers_raw);
   assign heads = (HEAD_W + 1)'(heads_raw);
   assign ffn = FDIM_W'(ffn_raw);
@@ -210,24 +246,26 @@ module sn_cmd_ring
   assign p_rope = COUNT_W'(p_rope_raw);
 
   assign desc_ok = ok_mode && ok_layers && ok_heads && ok_ffn && ok_vocab && ok_window &&
-      ok_p_rope && ok_prompt && ok_addr;
+      ok_p_rope && ok_prompt && ok_addr && ok_seq;
 
   always_ff @(posedge clk) begin
     if (state == R_FETCH_END) begin
-      ok_mode <= (mode_raw == 8'(MODE_GREEDY)) || (mode_raw == 8'(MODE_SAMPLED)) ||
-          (mode_raw == 8'(MODE_SCORING));
+      ok_mode <= (mode_raw <= 8'(MODE_TOP));
       ok_layers <= (layers_raw >= 8'd1) && (layers_raw <= 8'(L_MAX));
       ok_heads <= (heads_raw >= 8'd1) && (heads_raw <= 8'(H_MAX)) && (heads_raw <= 8'(H_CAP));
       ok_ffn <= (ffn_raw >= 16'd16) && (ffn_raw <= 16'(F_MAX)) && (ffn_raw[3:0] == '0) &&
           (ffn_raw <= 16'(F_CAP));
       ok_vocab <= (vocab_raw >= 16'd64) && (vocab_raw <= 16'(V_MAX)) && (vocab_raw[1:0] == '0);
-      ok_window <= (window_raw >= 16'd2) && (window_raw <= 16'(C_MAX)) &&
-          !window_raw[0] && (window_raw <= 16'(C_CAP));
+      ok_window <= (window_raw >= 16'd2) && !window_raw[0] && (batched ?
+          ((window_raw <= 16'(C_MAX / 2)) && (window_raw <= 16'(C_CAP / 2))) :
+          ((window_raw <= 16'(C_MAX)) && (window_raw <= 16'(C_CAP))));
       ok_p_rope <= (p_rope_raw <= 16'(P_ROPE_MAX)) && (p_rope_raw <= 16'(P_ROPE_CAP));
       ok_addr <= (image[3:0] == '0) && (tokens[3:0] == '0) && (logits[3:0] == '0) &&
           (kv[3:0] == '0) && (random[3:0] == '0);
       total <= {1'b0, prompt} + {1'b0, count};
+      seq_aligned <= (seq_addr[3:0] == '0);
     end
+    if (state == R_SEQ_END) total1 <= {1'b0, prompt1} + {1'b0, count1};
     if (state == R_CHECK) begin
       ok_p_rope <= ok_p_rope && (p_rope_raw >= window_raw);
       if (mode_raw == 8'(MODE_SCORING)) begin
@@ -235,34 +273,42 @@ module sn_cmd_ring
       end else begin
         ok_prompt <= (prompt != '0) && (count != '0) && !total[SEQ_W];
       end
+      ok_seq <= !batched || (seq_aligned && (prompt1 != '0) && (count1 != '0) && !total1[SEQ_W] &&
+          (tokens1[3:0] == '0) && (logits1[3:0] == '0) && (kv1[3:0] == '0) &&
+          (random1[3:0] == '0));
     end
   end
 
   // Bus requests. The ring arbiter grants at once when the other walker
   // holds no transfer, so the 1.0 timing of the fetch and status write holds
   // while the other ring is idle.
-  assign fetching = (state == R_FETCH_REQ) || (state == R_FETCH_DATA);
-  assign bus_want = ((state == R_FETCH_REQ) && !fault) || (state == R_FETCH_DATA) ||
-      (state == R_STATUS_REQ) || (state == R_STATUS_DATA) || (state == R_STATUS_GAP) ||
-      (state == R_STATUS_WAIT);
-  assign bus_open = (state == R_FETCH_DATA) || (state == R_STATUS_DATA) ||
-      (state == R_STATUS_GAP) || (state == R_STATUS_WAIT);
-  assign rd_req_valid = (state == R_FETCH_REQ) && !fault && bus_gnt && !bus_block;
-  assign rd_req_addr = slot_addr;
-  assign rd_req_words = DMA_WORDS_W'(DESC_WORDS);
+  assign fetching = (state == R_FETCH_REQ) || (state == R_FETCH_DATA) || (state == R_SEQ_REQ) ||
+      (state == R_SEQ_DATA);
+  assign bus_want = (((state == R_FETCH_REQ) || (state == R_SEQ_REQ)) && !fault) ||
+      (state == R_FETCH_DATA) || (state == R_SEQ_DATA) || (state == R_STATUS_REQ) ||
+      (state == R_STATUS_DATA) || (state == R_STATUS_GAP) || (state == R_STATUS_WAIT);
+  assign bus_open = (state == R_FETCH_DATA) || (state == R_SEQ_DATA) ||
+      (state == R_STATUS_DATA) || (state == R_STATUS_GAP) || (state == R_STATUS_WAIT);
+  assign rd_req_valid = ((state == R_FETCH_REQ) || (state == R_SEQ_REQ)) && !fault && bus_gnt &&
+      !bus_block;
+  assign rd_req_addr = (state == R_SEQ_REQ) ? seq_addr : slot_addr;
+  assign rd_req_words = (state == R_SEQ_REQ) ? DMA_WORDS_W'(SEQ_WORDS) : DMA_WORDS_W'(DESC_WORDS);
 
   assign wr_req_valid = (state == R_STATUS_REQ) && bus_gnt && !bus_block;
   assign wr_req_addr = {slot_addr[ADDR_W-1:6], 6'(STATUS_OFFSET)};
   assign wr_req_beats = DMA_BEATS_W'(1);
   assign wr_data_valid = (state == R_STATUS_DATA);
-  assign wr_data = {complete_detail, 16'b0, scored, 16'b0, generated, 24'b0, complete_code};
+  assign wr_data = {
+    complete_detail, 16'b0, scored, generated1, generated, 22'b0, complete_src, complete_code
+  };
   assign wr_strb = '1;
   assign wr_data_last = 1'b1;
 
   // Ring state
   assign busy = (state != R_IDLE) && (state != R_GAP);
   assign clear = (state == R_IDLE) && ring_enable && (ring_head != ring_tail);
-  assign arm = ((state == R_ADDR) || fetching || (state == R_FETCH_END) || (state == R_CHECK) ||
+  assign arm = ((state == R_ADDR) || fetching || (state == R_FETCH_END) ||
+      (state == R_SEQ_END) || (state == R_CHECK) ||
       ((state == R_DECIDE) && desc_ok) || (state == R_WAIT) || ((state == R_RUN) && !job_done));
   assign arm_bus = arm || (state == R_DRAIN);
   assign start_req = (((state == R_DECIDE) && desc_ok) || (state == R_WAIT)) && !fault;
@@ -309,7 +355,26 @@ module sn_cmd_ring
           fetch_stopped <= fault || rd_data_err;
           state <= (fault || rd_data_err) ? R_DRAIN : R_FETCH_END;
         end
-        R_FETCH_END: state <= fault ? R_DRAIN : R_CHECK;
+        R_FETCH_END:
+        if (fault) state <= R_DRAIN;
+        else state <= seq_read ? R_SEQ_REQ : R_CHECK;
+
+        // Sequence block of a batched job, read and dropped as the descriptor
+        R_SEQ_REQ: begin
+          if (fault) begin
+            fetch_stopped <= 1'b1;
+            state <= R_DRAIN;
+          end else if (rd_req_valid && rd_req_ready) begin
+            state <= R_SEQ_DATA;
+          end
+        end
+        R_SEQ_DATA:
+        if (rd_data_valid && rd_data_last) begin
+          fetch_stopped <= fault || rd_data_err;
+          state <= (fault || rd_data_err) ? R_DRAIN : R_SEQ_END;
+        end
+        R_SEQ_END: state <= fault ? R_DRAIN : R_CHECK;
+
         R_CHECK: state <= R_DECIDE;
         R_DECIDE: begin
           code <= CODE_BAD_DESCRIPTOR;
@@ -366,6 +431,7 @@ module sn_cmd_ring
     if (state == R_DRAIN || state == R_STATUS_REQ) begin
       complete_code   <= fault ? fault_code : code;
       complete_detail <= fault ? fault_detail : '0;
+      complete_src    <= (fault && batched) ? fault_src : SRC_SHARED;
     end
   end
 
@@ -375,6 +441,12 @@ module sn_cmd_ring
     if (state == R_FETCH_REQ) beat <= '0;
     if (state == R_FETCH_DATA && rd_data_valid) begin
       if (beat < 2'(DESC_BEATS)) desc[beat] <= rd_data;
+      beat <= beat + 1'b1;
+    end
+    if (state == R_SEQ_REQ) beat <= '0;
+    if (state == R_SEQ_DATA && rd_data_valid) begin
+      if (beat == '0) seq_block[BEAT_W-1:0] <= rd_data;
+      if (beat == 2'(SEQ_BEATS - 1)) seq_block[BEAT_W+:32] <= rd_data[31:0];
       beat <= beat + 1'b1;
     end
   end

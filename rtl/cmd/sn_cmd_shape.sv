@@ -23,6 +23,7 @@ module sn_cmd_shape
     input logic [ADDR_W-1:0] logits,
     input logic [ADDR_W-1:0] kv,
     input logic [ADDR_W-1:0] random,
+    input logic [ADDR_W-1:0] kv1,
 
     output job_t job,
     output logic done
@@ -153,6 +154,8 @@ module sn_cmd_shape
           job.logits_base <= logits;
           job.kv_base <= kv;
           job.rand_base <= random;
+          job.batched <= (mode == MODE_BATCH_GREEDY) || (mode == MODE_BATCH_SAMPLED);
+          job.kv_base1 <= kv1;
           image_q <= image;
         end
         S_TRIPLE: width <= ADDR_W'(job.f) + ADDR_W'({job.f, 1'b0});
