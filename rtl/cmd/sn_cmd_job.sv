@@ -12,6 +12,11 @@
 // and before the next window of a scoring job we ask the scheduler for the
 // turn (bnd_req). With go we continue in the same cycle as 1.0; otherwise we
 // park in J_PARK until the scheduler resumes us, with all of our state kept.
+// A batched job keeps the same state for each of its two sequences and walks
+// the sequences one after the other (cur) wherever they share a bus client:
+// window reads, random words and token writes, sequence 0 first. A sequence
+// that writes EOS or reaches its N drops out, and the job ends when neither
+// is live.
 module sn_cmd_job
   import sn_pkg::*;
 #(
@@ -31,14 +36,21 @@ module sn_cmd_job
     input logic [SEQ_W-1:0] count,
     input logic scoring_mode,
     input logic sampled_mode,
+    input logic batched_mode,
     input logic kv_mode,
     input logic [COUNT_W-1:0] window_cap,
     input logic [VOCAB_W-1:0] vocab,
     input logic [ADDR_W-1:0] tokens_base,
     input logic [ADDR_W-1:0] logits_base,
     input logic [ADDR_W-1:0] rand_base,
+    input logic [SEQ_W-1:0] prompt1,
+    input logic [SEQ_W-1:0] count1,
+    input logic [ADDR_W-1:0] tokens_base1,
+    input logic [ADDR_W-1:0] logits_base1,
+    input logic [ADDR_W-1:0] rand_base1,
     output logic done,
     output logic [SEQ_W-1:0] generated,
+    output logic [SEQ_W-1:0] generated1,
     output logic [SEQ_W-1:0] scored,
 
     // Shape
@@ -53,21 +65,31 @@ module sn_cmd_job
     output logic run_spill,
     output logic [COUNT_W-1:0] run_rows,
     output logic [COUNT_W-1:0] run_head_first,
+    output logic run_batched,
+    output logic [SEQS-1:0] run_live,
+    output logic run_decode1,
+    output logic run_spill1,
+    output logic [COUNT_W-1:0] run_rows1,
     input logic run_done,
     input logic tok_rd,
     input logic [POS_W-1:0] tok_rd_row,
+    input logic tok_rd_seq,
     output logic tok_rd_valid,
     output logic [TOKEN_W-1:0] tok_rd_token,
     input logic head_done,
     input logic [TOKEN_W-1:0] head_token,
+    input logic [TOKEN_W-1:0] head_token1,
     output logic [ADDR_W-1:0] logit_addr,
+    output logic [ADDR_W-1:0] logit_addr1,
     output logic [31:0] rand_word,
+    output logic [31:0] rand_word1,
 
     // Token reads
     output logic rd_req_valid,
     input logic rd_req_ready,
     output logic [ADDR_W-1:0] rd_req_addr,
     output logic [DMA_WORDS_W-1:0] rd_req_words,
+    output src_e rd_req_src,
     input logic rd_data_valid,
     input logic [BEAT_W-1:0] rd_data,
 
@@ -76,6 +98,7 @@ module sn_cmd_job
     input logic wr_req_ready,
     output logic [ADDR_W-1:0] wr_req_addr,
     output logic [DMA_BEATS_W-1:0] wr_req_beats,
+    output src_e wr_req_src,
     output logic wr_data_valid,
     input logic wr_data_ready,
     output logic [BEAT_W-1:0] wr_data,
@@ -93,11 +116,14 @@ module sn_cmd_job
 
     // Bad token
     output logic token_err,
-    output logic [SEQ_W-1:0] token_err_index
+    output logic [SEQ_W-1:0] token_err_index,
+    output logic token_err_seq
 );
 
   localparam int AW = (C_CAP > 1) ? $clog2(C_CAP) : 1;
   localparam int WRAP_W = AW + 1;
+  localparam int HALF = C_CAP / 2;
+  localparam int HW = (AW > 1) ? AW - 1 : 1;
   localparam int TOKEN_BITS = 16;
   localparam int BEAT_TOKENS = BEAT_W / TOKEN_BITS;
   localparam int BEAT_WORDS = BEAT_W / 32;
@@ -132,20 +158,30 @@ module sn_cmd_job
     J_SCORE_NEXT,
     J_BAD_TOKEN,
     J_PARK,
-    J_DONE
+    J_DONE,
+    J_STEP,
+    J_APPEND_SEQ1
   } state_e;
 
   state_e state;
   state_e run_entry;
   logic scoring;
   logic sampled;
+  logic batched;
   logic cached;
-  logic window_grew;
+  logic [SEQS-1:0] window_grew;
   logic [COUNT_W-1:0] window_size;
 
-  // Window
-  logic [COUNT_W-1:0] window_rows;
-  logic [AW-1:0] window_first;
+  // Sequence of the current window read, random word or token write
+  logic cur;
+  logic [SEQS-1:0] live;
+  logic [SEQS-1:0] stop;
+  logic [SEQ_W-1:0] cur_prompt;
+  logic [ADDR_W-1:0] cur_tokens;
+
+  // Window of each sequence
+  logic [SEQS-1:0][COUNT_W-1:0] window_rows;
+  logic [SEQS-1:0][AW-1:0] window_first;
   logic [AW-1:0] append_slot;
   logic [COUNT_W-1:0] head_first;
 
@@ -155,14 +191,23 @@ module sn_cmd_job
   logic [SEQ_W:0] span_end;
   logic [SEQ_W-1:0] new_end;
   logic [SEQ_W-1:0] fill_first;
-  logic [ADDR_W-1:0] token_addr;
-  logic [TOKEN_W-1:0] token;
-  logic [ADDR_W-1:0] rand_addr;
+  logic [SEQS-1:0][ADDR_W-1:0] token_addr;
+  logic [SEQS-1:0][TOKEN_W-1:0] token;
+  logic [SEQS-1:0][ADDR_W-1:0] rand_addr;
+  logic [SEQS-1:0][31:0] rand_words;
+  logic [SEQS-1:0][ADDR_W-1:0] logit_addrs;
   logic rand_read;
   logic rand_load;
-  logic [SEQ_W-1:0] steps;
-  logic token_failed;
+  logic [SEQS-1:0][SEQ_W-1:0] steps;
+  logic [SEQS-1:0][SEQ_W-1:0] tokens_done;
+  logic [SEQS-1:0] token_failed;
   logic row_failed;
+
+  // Sequences of the token writes waiting for their responses, oldest first
+  logic [1:0] resp_tags;
+  logic [1:0] resp_open;
+  logic resp_seq;
+  logic tag_push;
 
   // Fill
   logic [ADDR_W-1:0] fill_addr;
@@ -183,10 +228,18 @@ module sn_cmd_job
   logic buf_re;
   logic [AW-1:0] buf_raddr;
   logic [WRAP_W-1:0] read_sum;
+  logic read_seq;
   logic read_stage;
 
   function automatic logic [AW-1:0] wrap(input logic [WRAP_W-1:0] sum);
     return (sum >= WRAP_W'(C_CAP)) ? AW'(sum - WRAP_W'(C_CAP)) : AW'(sum);
+  endfunction
+
+  // A batched job keeps each sequence's window in its own half of the buffer
+  function automatic logic [AW-1:0] wrap_half(input logic seq, input logic [WRAP_W-1:0] sum);
+    logic [HW-1:0] index;
+    index = (sum >= WRAP_W'(HALF)) ? HW'(sum - WRAP_W'(HALF)) : HW'(sum);
+    return AW'({seq, index});
   endfunction
 
   sn_ram_tp #(
@@ -214,56 +267,94 @@ module sn_cmd_job
   end
 
   always_ff @(posedge clk) begin
-    if (tok_rd) read_sum <= WRAP_W'((POS_W + 1)'(window_first) + (POS_W + 1)'(tok_rd_row));
+    if (tok_rd) begin
+      read_sum <= WRAP_W'((POS_W + 1)'(window_first[tok_rd_seq]) + (POS_W + 1)'(tok_rd_row));
+      read_seq <= tok_rd_seq;
+    end
   end
 
   assign buf_re = read_stage;
-  assign buf_raddr = wrap(read_sum);
+  assign buf_raddr = batched ? wrap_half(read_seq, read_sum) : wrap(read_sum);
 
   // Buffer writes: window fill or append
   assign fill_token = beat[TOKEN_BITS-1:0];
-  assign buf_we = (state == J_APPEND) ||
+  assign buf_we = ((state == J_APPEND) && (!batched || live[0])) ||
+      ((state == J_APPEND_SEQ1) && live[1]) ||
       ((state == J_FILL_UNPACK) && !fill_drop && (fill_token < TOKEN_BITS'(vocab)));
-  assign buf_waddr = (state == J_APPEND) ? append_slot : fill_slot;
-  assign buf_wdata = (state == J_APPEND) ? token : fill_token[TOKEN_W-1:0];
+  always_comb begin
+    buf_waddr = fill_slot;
+    buf_wdata = fill_token[TOKEN_W-1:0];
+    if (state == J_APPEND) begin
+      buf_waddr = append_slot;
+      buf_wdata = token[0];
+    end else if (state == J_APPEND_SEQ1) begin
+      buf_waddr = append_slot;
+      buf_wdata = token[1];
+    end else if (batched) begin
+      buf_waddr = AW'({cur, fill_slot[HW-1:0]});
+    end
+  end
 
   // Bad token
   assign token_err = (state == J_FILL_UNPACK) && !fill_drop && (fill_token >= TOKEN_BITS'(vocab));
   assign token_err_index = fill_index;
+  assign token_err_seq = cur;
 
   // Requests
   assign shape_start = (state == J_IDLE) && start;
   assign run_valid = (state == J_RUN) || ((state == J_SHAPE) && shape_done);
   assign run_prefill = (state == J_RUN);
   assign run_last_only = !scoring;
+  assign run_batched = batched;
+  assign run_live = live;
 
   // Cache rules: reuse after a step that only grew the window, and spill
   // only while the next step can still grow it
-  assign run_decode = cached && window_grew;
-  assign run_spill = cached && (window_rows < window_size);
-  assign run_rows = window_rows;
+  assign run_decode = cached && window_grew[0];
+  assign run_spill = cached && (window_rows[0] < window_size);
+  assign run_rows = window_rows[0];
+  assign run_decode1 = cached && window_grew[1];
+  assign run_spill1 = cached && (window_rows[1] < window_size);
+  assign run_rows1 = window_rows[1];
   assign run_head_first = head_first;
+  assign logit_addr = logit_addrs[0];
+  assign logit_addr1 = logit_addrs[1];
+  assign rand_word = rand_words[0];
+  assign rand_word1 = rand_words[1];
+  assign generated = tokens_done[0];
+  assign generated1 = tokens_done[1];
   assign done = (state == J_DONE);
 
   // Step and window ends ask for the turn
   assign bnd_req = (state == J_APPEND) || ((state == J_SCORE_NEXT) && (new_end != seq_last));
 
+  // Fields of the current sequence
+  assign cur_prompt = cur ? prompt1 : prompt;
+  assign cur_tokens = cur ? tokens_base1 : tokens_base;
+
   // Window tokens, or the step's random word
   assign req_words = (fill_words >= COUNT_W'(BEAT_WORDS)) ? 3'(BEAT_WORDS) : 3'(fill_words);
   assign rand_read = (state == J_RAND_REQ);
   assign rd_req_valid = ((state == J_FILL_REQ) || rand_read) && !halt;
-  assign rd_req_addr = rand_read ? rand_addr : fill_addr;
+  assign rd_req_addr = rand_read ? rand_addr[cur] : fill_addr;
   assign rd_req_words = rand_read ? DMA_WORDS_W'(1) : DMA_WORDS_W'(req_words);
+  assign rd_req_src = cur ? SRC_SEQ1 : SRC_SEQ0;
   assign rand_load = (state == J_TABLES) || ((state == J_RAND_DATA) && rd_data_valid);
 
   assign wr_req_valid = (state == J_TOKEN_REQ) && !halt;
-  assign wr_req_addr = {token_addr[ADDR_W-1:4], 4'b0};
+  assign wr_req_addr = {token_addr[cur][ADDR_W-1:4], 4'b0};
   assign wr_req_beats = DMA_BEATS_W'(1);
+  assign wr_req_src = cur ? SRC_SEQ1 : SRC_SEQ0;
   assign wr_data_valid = (state == J_TOKEN_DATA);
   assign wr_open = (state == J_TOKEN_DATA);
-  assign wr_data = BEAT_W'(token) << (TOKEN_BITS * token_addr[LANE_W:1]);
-  assign wr_strb = BEAT_BYTES'(2'b11) << (2 * token_addr[LANE_W:1]);
+  assign wr_data = BEAT_W'(token[cur]) << (TOKEN_BITS * token_addr[cur][LANE_W:1]);
+  assign wr_strb = BEAT_BYTES'(2'b11) << (2 * token_addr[cur][LANE_W:1]);
   assign wr_data_last = 1'b1;
+
+  // Sequences that stop after this step's tokens
+  for (genvar s = 0; s < SEQS; s++) begin : g_stop
+    assign stop[s] = (token[s] == TOKEN_W'(EOS_TOKEN)) || (steps[s] == ((s == 0) ? count : count1));
+  end
 
   // A fault lets an accepted token write finish its data beat
   always_ff @(posedge clk) begin
@@ -288,7 +379,7 @@ module sn_cmd_job
         J_SCORE_START: state <= J_SCORE_ROWS;
         J_SCORE_ROWS:  state <= J_FILL_INIT;
 
-        // Window fill
+        // Window fill, sequence 1 after sequence 0 in a batched job
         J_FILL_INIT: state <= J_FILL_REQ;
         J_FILL_REQ:  if (rd_req_ready) state <= J_FILL_DATA;
         J_FILL_DATA: if (rd_data_valid) state <= J_FILL_UNPACK;
@@ -296,31 +387,38 @@ module sn_cmd_job
         if (token_err) begin
           state <= J_BAD_TOKEN;
         end else if (fill_left == 1) begin
-          state <= run_entry;
+          state <= (batched && !cur) ? J_GEN_INIT : run_entry;
         end else if (beat_left == 1) begin
           state <= J_FILL_REQ;
         end
 
         // Random word of the step
         J_RAND_REQ:  if (rd_req_ready) state <= J_RAND_DATA;
-        J_RAND_DATA: if (rd_data_valid) state <= J_RUN;
+        J_RAND_DATA: if (rd_data_valid) state <= (batched && !cur && live[1]) ? J_RAND_REQ : J_RUN;
 
         // Prefill and head rows
         J_RUN: state <= J_RUN_WAIT;
         J_RUN_WAIT: if (run_done) state <= scoring ? J_SCORE_NEXT : J_TOKEN_REQ;
 
-        // Token write
+        // Token writes, then a wait for their responses
         J_TOKEN_REQ: if (wr_req_ready) state <= J_TOKEN_DATA;
-        J_TOKEN_DATA: if (wr_data_ready) state <= J_TOKEN_GAP;
+        J_TOKEN_DATA:
+        if (wr_data_ready) state <= (batched && !cur && live[1]) ? J_TOKEN_REQ : J_TOKEN_GAP;
         J_TOKEN_GAP: state <= J_TOKEN_WAIT;
         J_TOKEN_WAIT: if (dma_wr_idle) state <= J_TOKEN_DONE;
         J_TOKEN_DONE: if (!dma_err) state <= J_GEN_NEXT;
-        J_GEN_NEXT: state <= (token == TOKEN_W'(EOS_TOKEN) || steps == count) ? J_DONE : J_APPEND;
+        J_GEN_NEXT:
+        if (batched) state <= ((live & ~stop) == '0) ? J_DONE : J_APPEND_SEQ1;
+        else state <= (token[0] == TOKEN_W'(EOS_TOKEN) || steps[0] == count) ? J_DONE : J_APPEND;
+        J_APPEND_SEQ1: state <= J_APPEND;
         J_APPEND: state <= bnd_go ? run_entry : J_PARK;
 
         J_SCORE_NEXT:
         if (new_end == seq_last) state <= J_DONE;
         else state <= bnd_go ? J_SCORE_SPAN : J_PARK;
+
+        // First live sequence of a batched step
+        J_STEP: state <= sampled ? J_RAND_REQ : J_RUN;
 
         // Parked at a step or window end while the other session runs
         J_PARK: if (resume) state <= scoring ? J_SCORE_SPAN : run_entry;
@@ -334,11 +432,19 @@ module sn_cmd_job
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cached <= 1'b0;
-      window_grew <= 1'b0;
+      window_grew <= '0;
+      live <= '0;
     end else begin
-      if (state == J_SHAPE) cached <= kv_mode && !scoring_mode;
-      if (state == J_GEN_INIT) window_grew <= 1'b0;
-      if (state == J_APPEND) window_grew <= (window_rows != window_size);
+      if (state == J_SHAPE) begin
+        cached <= kv_mode && !scoring_mode;
+        live   <= batched_mode ? 2'b11 : 2'b01;
+      end
+      if (state == J_GEN_INIT) window_grew[cur] <= 1'b0;
+      if (state == J_GEN_NEXT && batched) live <= live & ~stop;
+      if (state == J_APPEND_SEQ1 && live[1]) window_grew[1] <= (window_rows[1] != window_size);
+      if (state == J_APPEND && (!batched || live[0])) begin
+        window_grew[0] <= (window_rows[0] != window_size);
+      end
     end
   end
 
@@ -347,7 +453,38 @@ module sn_cmd_job
     if (!rst_n || state == J_SHAPE) begin
       steps <= '0;
     end else if (state == J_TOKEN_DONE && !dma_err && !halt) begin
-      steps <= steps + 1'b1;
+      steps[0] <= steps[0] + SEQ_W'(!batched || live[0]);
+      steps[1] <= steps[1] + SEQ_W'(batched && live[1]);
+    end
+  end
+
+  // Sequence of each token write, in issue order. With one write ID the
+  // responses come back in that order, and a flush drops only writes that
+  // were never issued, so the answered ones are the oldest.
+  assign tag_push = wr_req_valid && wr_req_ready;
+  assign resp_seq = batched && resp_tags[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      resp_tags <= '0;
+      resp_open <= '0;
+    end else begin
+      case ({
+        tag_push, resp_token
+      })
+        2'b10: begin
+          resp_tags[resp_open[0]] <= cur;
+          resp_open <= resp_open + 1'b1;
+        end
+        2'b01: begin
+          resp_tags <= {1'b0, resp_tags[1]};
+          resp_open <= resp_open - 1'b1;
+        end
+        2'b11: begin
+          resp_tags <= resp_open[1] ? {cur, resp_tags[1]} : {1'b0, cur};
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -357,16 +494,16 @@ module sn_cmd_job
   // because every write already on AW is answered before the status block.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      generated <= '0;
+      tokens_done <= '0;
       scored <= '0;
-      token_failed <= 1'b0;
+      token_failed <= '0;
       row_failed <= 1'b0;
     end else begin
       if (resp_token) begin
         if (!resp_ok) begin
-          token_failed <= 1'b1;
-        end else if (resp_last && !token_failed) begin
-          generated <= generated + 1'b1;
+          token_failed[resp_seq] <= 1'b1;
+        end else if (resp_last && !token_failed[resp_seq]) begin
+          tokens_done[resp_seq] <= tokens_done[resp_seq] + 1'b1;
         end
       end
       if (resp_row && scoring) begin
@@ -379,7 +516,23 @@ module sn_cmd_job
     end
   end
 
-  assign run_entry = sampled ? J_RAND_REQ : J_RUN;
+  assign run_entry = batched ? J_STEP : (sampled ? J_RAND_REQ : J_RUN);
+
+  // Current sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == J_SHAPE) begin
+      cur <= 1'b0;
+    end else begin
+      case (state)
+        J_FILL_UNPACK: if (batched && !token_err && fill_left == 1) cur <= 1'b1;
+        J_STEP: cur <= !live[0];
+        J_RAND_DATA: if (rd_data_valid && batched && live[1]) cur <= 1'b1;
+        J_RUN_WAIT: if (run_done) cur <= batched && !live[0];
+        J_TOKEN_DATA: if (wr_data_ready && batched && live[1]) cur <= 1'b1;
+        default: ;
+      endcase
+    end
+  end
 
   // Loop datapath
   always_ff @(posedge clk) begin
@@ -387,19 +540,21 @@ module sn_cmd_job
       J_SHAPE: begin
         scoring <= scoring_mode;
         sampled <= sampled_mode;
+        batched <= batched_mode;
       end
       J_TABLES: begin
         window_size  <= window_cap;
-        logit_addr   <= logits_base;
-        rand_addr    <= rand_base;
-        rand_word    <= '0;
+        logit_addrs  <= {logits_base1, logits_base};
+        rand_addr    <= {rand_base1, rand_base};
+        rand_words   <= '0;
         window_first <= '0;
       end
 
-      J_GEN_INIT: window_rows <= (prompt >= SEQ_W'(window_size)) ? window_size : COUNT_W'(prompt);
+      J_GEN_INIT:
+      window_rows[cur] <= (cur_prompt >= SEQ_W'(window_size)) ? window_size : COUNT_W'(cur_prompt);
       J_GEN_ADDR: begin
-        fill_first <= prompt - SEQ_W'(window_rows);
-        token_addr <= tokens_base + ADDR_W'({prompt, 1'b0});
+        fill_first <= cur_prompt - SEQ_W'(window_rows[cur]);
+        token_addr[cur] <= cur_tokens + ADDR_W'({cur_prompt, 1'b0});
       end
 
       J_SCORE_INIT: begin
@@ -413,16 +568,17 @@ module sn_cmd_job
       J_SCORE_START:
       fill_first <= (new_end > SEQ_W'(window_size)) ? new_end - SEQ_W'(window_size) : '0;
       J_SCORE_ROWS: begin
-        window_rows <= COUNT_W'(new_end - fill_first);
-        head_first  <= COUNT_W'(seq_end - fill_first);
+        window_rows[0] <= COUNT_W'(new_end - fill_first);
+        head_first <= COUNT_W'(seq_end - fill_first);
       end
 
       J_FILL_INIT: begin
-        fill_addr <= tokens_base + ADDR_W'({fill_first[SEQ_W-1:1], 2'b0});
+        fill_addr <= cur_tokens + ADDR_W'({fill_first[SEQ_W-1:1], 2'b0});
         fill_index <= {fill_first[SEQ_W-1:1], 1'b0};
         fill_drop <= fill_first[0];
-        fill_left <= (COUNT_W + 1)'(window_rows) + (COUNT_W + 1)'(fill_first[0]);
-        fill_words <= COUNT_W'(((COUNT_W + 1)'(window_rows) + (COUNT_W + 1)'({fill_first[0], !fill_first[0]})) >> 1);
+        fill_left <= (COUNT_W + 1)'(window_rows[cur]) + (COUNT_W + 1)'(fill_first[0]);
+        fill_words <= COUNT_W'(((COUNT_W + 1)'(window_rows[cur]) +
+                                (COUNT_W + 1)'({fill_first[0], !fill_first[0]})) >> 1);
         fill_slot <= '0;
       end
       J_FILL_REQ: if (rd_req_ready) fill_words <= fill_words - COUNT_W'(req_words);
@@ -443,23 +599,54 @@ module sn_cmd_job
 
       J_RAND_DATA:
       if (rd_data_valid) begin
-        rand_word <= rd_data[31:0];
-        rand_addr <= rand_addr + ADDR_W'(4);
+        rand_words[cur] <= rd_data[31:0];
+        rand_addr[cur]  <= rand_addr[cur] + ADDR_W'(4);
       end
 
       J_RUN_WAIT:
       if (head_done) begin
-        token <= head_token;
-        logit_addr <= logit_addr + ADDR_W'({vocab, 2'b0});
+        if (!batched || live[0]) begin
+          token[0] <= head_token;
+          logit_addrs[0] <= logit_addrs[0] + ADDR_W'({vocab, 2'b0});
+        end
+        if (batched && live[1]) begin
+          token[1] <= head_token1;
+          logit_addrs[1] <= logit_addrs[1] + ADDR_W'({vocab, 2'b0});
+        end
       end
 
-      J_GEN_NEXT: append_slot <= wrap(WRAP_W'(window_first) + WRAP_W'(window_rows));
-      J_APPEND: begin
-        token_addr <= token_addr + ADDR_W'(2);
-        if (window_rows == window_size) begin
-          window_first <= wrap(WRAP_W'(window_first) + 1'b1);
+      J_GEN_NEXT: begin
+        if (batched)
+          append_slot <= wrap_half(1'b1, WRAP_W'(window_first[1]) + WRAP_W'(window_rows[1]));
+        else append_slot <= wrap(WRAP_W'(window_first[0]) + WRAP_W'(window_rows[0]));
+      end
+
+      // Sequence 1 appends first, so the step ends in J_APPEND as in 1.0
+      J_APPEND_SEQ1: begin
+        append_slot <= wrap_half(1'b0, WRAP_W'(window_first[0]) + WRAP_W'(window_rows[0]));
+        if (live[1]) begin
+          token_addr[1] <= token_addr[1] + ADDR_W'(2);
+          if (window_rows[1] == window_size) begin
+            window_first[1] <= AW'(wrap_half(1'b0, WRAP_W'(window_first[1]) + 1'b1));
+          end else begin
+            window_rows[1] <= window_rows[1] + 1'b1;
+          end
+        end
+      end
+      J_APPEND:
+      if (!batched) begin
+        token_addr[0] <= token_addr[0] + ADDR_W'(2);
+        if (window_rows[0] == window_size) begin
+          window_first[0] <= wrap(WRAP_W'(window_first[0]) + 1'b1);
         end else begin
-          window_rows <= window_rows + 1'b1;
+          window_rows[0] <= window_rows[0] + 1'b1;
+        end
+      end else if (live[0]) begin
+        token_addr[0] <= token_addr[0] + ADDR_W'(2);
+        if (window_rows[0] == window_size) begin
+          window_first[0] <= AW'(wrap_half(1'b0, WRAP_W'(window_first[0]) + 1'b1));
+        end else begin
+          window_rows[0] <= window_rows[0] + 1'b1;
         end
       end
 

@@ -1,4 +1,5 @@
-// Assertions for sn_cmd_job: token reads and writes, window bounds
+// Assertions for sn_cmd_job: token reads and writes, window bounds, and the
+// sequences of a batched job
 module sn_cmd_job_chk
   import sn_pkg::*;
 (
@@ -16,33 +17,41 @@ module sn_cmd_job_chk
     input logic wr_data_ready,
     input logic [BEAT_W-1:0] wr_data,
     input logic [BEAT_BYTES-1:0] wr_strb,
-    input logic [COUNT_W-1:0] window_rows,
+    input logic [SEQS-1:0][COUNT_W-1:0] window_rows,
     input logic [COUNT_W-1:0] window_size,
     input logic run_valid,
     input logic run_prefill,
     input logic rand_read,
     input logic rand_load,
     input logic sampled,
-    input logic [31:0] rand_word,
-    input logic [ADDR_W-1:0] rand_addr,
+    input logic [SEQS-1:0][31:0] rand_words,
+    input logic [SEQS-1:0][ADDR_W-1:0] rand_addr,
+    input logic cur,
+    input logic batched,
+    input logic [SEQS-1:0] live,
+    input src_e rd_req_src,
+    input src_e wr_req_src,
     input logic clear,
     input logic scoring,
     input logic resp_token,
     input logic resp_row,
     input logic resp_last,
     input logic resp_ok,
-    input logic token_failed,
+    input logic [SEQS-1:0] token_failed,
     input logic row_failed,
+    input logic resp_seq,
     input logic [SEQ_W-1:0] generated,
+    input logic [SEQ_W-1:0] generated1,
     input logic [SEQ_W-1:0] scored
 );
 
   logic token_counts;
   logic row_counts;
   logic [SEQ_W-1:0] generated_next;
+  logic [SEQ_W-1:0] generated1_next;
   logic [SEQ_W-1:0] scored_next;
 
-  assign token_counts = resp_token && resp_ok && resp_last && !token_failed;
+  assign token_counts = resp_token && resp_ok && resp_last && !token_failed[resp_seq];
   assign row_counts   = resp_row && scoring && resp_ok && resp_last && !row_failed;
 
   a_rd_held :
@@ -75,24 +84,32 @@ module sn_cmd_job_chk
   // Random words: one aligned word per step, held through the prefill
   a_rand_one_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_req_valid && rand_read) |-> (rd_req_words == DMA_WORDS_W'(1) && rand_addr[1:0] == '0));
+      (rd_req_valid && rand_read) |-> (rd_req_words == DMA_WORDS_W'(1) && rand_addr[cur][1:0] == '0));
   a_rand_sampled_only :
   assert property (@(posedge clk) disable iff (!rst_n) rand_read |-> sampled);
   a_rand_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !rand_load |=> $stable(rand_word));
+  assert property (@(posedge clk) disable iff (!rst_n) !rand_load |=> $stable(rand_words));
 
   // Status counts move only on an OKAY response ahead of any failed one
   always_ff @(posedge clk) begin
-    generated_next <= generated + SEQ_W'(token_counts);
+    generated_next <= generated + SEQ_W'(token_counts && !resp_seq);
+    generated1_next <= generated1 + SEQ_W'(token_counts && resp_seq);
     scored_next <= scored + SEQ_W'(row_counts);
   end
 
   a_generated_step :
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (generated == generated_next));
+  a_generated1_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (generated1 == generated1_next));
+  a_generated1_batched :
+  assert property (@(posedge clk) disable iff (!rst_n) (generated1 != '0) |-> batched);
   a_scored_step :
   assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (scored == scored_next));
-  a_token_failed_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (token_failed && !clear) |=> token_failed);
+  for (genvar s = 0; s < SEQS; s++) begin : g_failed
+    a_token_failed_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (token_failed[s] && !clear) |=> token_failed[s]);
+  end
   a_row_failed_held :
   assert property (@(posedge clk) disable iff (!rst_n) (row_failed && !clear) |=> row_failed);
   a_token_kind :
@@ -110,7 +127,30 @@ module sn_cmd_job_chk
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (run_valid && run_prefill) |-> (window_rows != '0 && window_rows <= window_size));
+      (run_valid && run_prefill && (!batched || live[0])) |->
+      (window_rows[0] != '0 && window_rows[0] <= window_size));
+  a_window1_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (run_valid && run_prefill && batched && live[1]) |->
+      (window_rows[1] != '0 && window_rows[1] <= window_size));
+
+  // Sequences of a batched job: a step runs with one of them live, and the
+  // bus requests of each carry its own tag. A sequence that has dropped out
+  // reads and writes nothing more.
+  a_step_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (run_valid && run_prefill) |-> (live != '0));
+  a_one_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) !batched |-> (!cur && !live[1]));
+  a_rd_src :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> (rd_req_src == (cur ? SRC_SEQ1 : SRC_SEQ0)));
+  a_wr_src :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid |-> (wr_req_src == (cur ? SRC_SEQ1 : SRC_SEQ0)));
+  a_rand_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_req_valid && rand_read) |-> live[cur]);
+  a_token_live :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid |-> live[cur]);
 
 endmodule
 
