@@ -38,6 +38,7 @@ rtl/cmd/sn_cmd_ring_arb.sv
 rtl/cmd/sn_cmd.sv
 rtl/cmd/sn_cmd_fault.sv
 rtl/cmd/sn_cmd_job.sv
+rtl/cmd/sn_cmd_rows.sv
 rtl/cmd/sn_cmd_layer.sv
 rtl/cmd/sn_cmd_ring.sv
 rtl/cmd/sn_cmd_shape.sv

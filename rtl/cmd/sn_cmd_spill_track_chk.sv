@@ -25,6 +25,11 @@ module sn_cmd_spill_track_chk
 );
 
   logic [COUNT_W:0] op_end;
+  logic [COUNT_W:0] op_end1;
+  logic [BCOUNT_W-1:0] op_count0;
+  logic [BCOUNT_W-1:0] op_count1;
+  logic hit0;
+  logic hit1;
 
   // Spill from the spm handshake to its done
   assign spill_take = spm_valid && spm_ready && (op.kind == OP_SPILL);
@@ -47,9 +52,17 @@ module sn_cmd_spill_track_chk
                           (op.matrix == MAT_GATE || op.matrix == MAT_UP)) ||
       (nrm_valid && op.kind == OP_A8 && op.codes == CREG_FCODES);
   assign kv_issue = tmx_valid && op.kind == OP_MATMUL && (op.matrix == MAT_K || op.matrix == MAT_V);
-  assign op_end = (COUNT_W + 1)'(op.row) + (COUNT_W + 1)'(op.count);
+  // A block of two sequences stores into two ranges: split rows from row and
+  // the rest from row1
+  assign op_count0 = (op.split != '0) ? op.split : op.count;
+  assign op_count1 = (op.split != '0) ? op.count - op.split : '0;
+  assign op_end = (COUNT_W + 1)'(op.row) + (COUNT_W + 1)'(op_count0);
+  assign op_end1 = (COUNT_W + 1)'(op.row1) + (COUNT_W + 1)'(op_count1);
   assign spill_end = (COUNT_W + 1)'(spill_row) + (COUNT_W + 1)'(spill_count);
-  assign kv_in_spill = (op.count != '0) && (spill_count != '0) &&
-      ((COUNT_W + 1)'(op.row) < spill_end) && ((COUNT_W + 1)'(spill_row) < op_end);
+  assign hit0 = (op_count0 != '0) && ((COUNT_W + 1)'(op.row) < spill_end) &&
+      ((COUNT_W + 1)'(spill_row) < op_end);
+  assign hit1 = (op_count1 != '0) && ((COUNT_W + 1)'(op.row1) < spill_end) &&
+      ((COUNT_W + 1)'(spill_row) < op_end1);
+  assign kv_in_spill = (spill_count != '0) && (hit0 || hit1);
 
 endmodule
