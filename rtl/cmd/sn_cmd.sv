@@ -6,6 +6,8 @@
 // scheduler hands the units over at boundaries. The two walkers share the
 // ring bus clients through a small arbiter that keeps one transfer at a time,
 // ring 0 first, and the running job loop alone drives the job bus clients.
+// A batched job runs both of its sequences in the one session, and its job
+// loop tags the job bus requests with their sequence.
 module sn_cmd
   import sn_pkg::*;
 #(
@@ -37,7 +39,7 @@ module sn_cmd
 
   localparam int UNITS = 6;
   localparam int FFN_ROWS = ffn_block_rows(C_CAP, HEAD_DIM * H_CAP, F_CAP);
-  localparam int CTX_W = LAYER_W + 2 * COUNT_W + 3;
+  localparam int CTX_W = LAYER_W + 3 * COUNT_W + 8;
   localparam int TAG_W = ADDR_W + (LAYER_W + 1) + (HEAD_W + 1) + FDIM_W + VOCAB_W + COUNT_W;
 
   // Ring registers and completions, one entry per ring
@@ -76,6 +78,13 @@ module sn_cmd
   logic [RINGS-1:0][ADDR_W-1:0] w_random;
   logic [RINGS-1:0] w_layer_switch;
   logic [RINGS-1:0][ADDR_W-1:0] w_save;
+  logic [RINGS-1:0] w_batched;
+  logic [RINGS-1:0][SEQ_W-1:0] w_prompt1;
+  logic [RINGS-1:0][SEQ_W-1:0] w_count1;
+  logic [RINGS-1:0][ADDR_W-1:0] w_tokens1;
+  logic [RINGS-1:0][ADDR_W-1:0] w_logits1;
+  logic [RINGS-1:0][ADDR_W-1:0] w_kv1;
+  logic [RINGS-1:0][ADDR_W-1:0] w_random1;
   logic [RINGS-1:0][TAG_W-1:0] w_tag;
   logic [RINGS-1:0] w_start_req;
   logic [RINGS-1:0] w_release;
@@ -98,6 +107,7 @@ module sn_cmd
   code_e f_code[RINGS];
   logic [RINGS-1:0][31:0] f_detail;
   logic [RINGS-1:0] f_ring_err;
+  src_e f_src[RINGS];
   logic [RINGS-1:0] f_flush;
   logic [RINGS-1:0] f_flush_pending;
   logic [RINGS-1:0] f_code_open;
@@ -110,6 +120,7 @@ module sn_cmd
   // Job loops
   logic [RINGS-1:0] j_done;
   logic [RINGS-1:0][SEQ_W-1:0] j_generated;
+  logic [RINGS-1:0][SEQ_W-1:0] j_generated1;
   logic [RINGS-1:0][SEQ_W-1:0] j_scored;
   logic [RINGS-1:0] j_shape_start;
   logic [RINGS-1:0] j_bnd_req;
@@ -120,16 +131,25 @@ module sn_cmd
   logic [RINGS-1:0] j_run_spill;
   logic [RINGS-1:0][COUNT_W-1:0] j_run_rows;
   logic [RINGS-1:0][COUNT_W-1:0] j_run_head_first;
+  logic [RINGS-1:0] j_run_batched;
+  logic [RINGS-1:0][SEQS-1:0] j_run_live;
+  logic [RINGS-1:0] j_run_decode1;
+  logic [RINGS-1:0] j_run_spill1;
+  logic [RINGS-1:0][COUNT_W-1:0] j_run_rows1;
   logic [RINGS-1:0] j_tok_rd_valid;
   logic [RINGS-1:0][TOKEN_W-1:0] j_tok_rd_token;
   logic [RINGS-1:0][ADDR_W-1:0] j_logit_addr;
   logic [RINGS-1:0][31:0] j_rand_word;
+  logic [RINGS-1:0][ADDR_W-1:0] j_logit_addr1;
+  logic [RINGS-1:0][31:0] j_rand_word1;
   logic [RINGS-1:0] j_rd_valid;
   logic [RINGS-1:0][ADDR_W-1:0] j_rd_addr;
   logic [RINGS-1:0][DMA_WORDS_W-1:0] j_rd_words;
+  src_e j_rd_src[RINGS];
   logic [RINGS-1:0] j_wr_valid;
   logic [RINGS-1:0][ADDR_W-1:0] j_wr_addr;
   logic [RINGS-1:0][DMA_BEATS_W-1:0] j_wr_beats;
+  src_e j_wr_src[RINGS];
   logic [RINGS-1:0] j_wr_data_valid;
   logic [RINGS-1:0][BEAT_W-1:0] j_wr_data;
   logic [RINGS-1:0][BEAT_BYTES-1:0] j_wr_strb;
@@ -137,6 +157,7 @@ module sn_cmd
   logic [RINGS-1:0] j_wr_open;
   logic [RINGS-1:0] j_token_err;
   logic [RINGS-1:0][SEQ_W-1:0] j_token_err_index;
+  logic [RINGS-1:0] j_token_err_seq;
 
   // Scheduler
   logic held;
@@ -170,8 +191,10 @@ module sn_cmd
   logic run_done;
   logic tok_rd;
   logic [POS_W-1:0] tok_rd_row;
+  logic tok_rd_seq;
   logic head_done;
   logic [TOKEN_W-1:0] head_token;
+  logic [TOKEN_W-1:0] head_token1;
   op_t op;
   logic wld_valid;
   logic tmx_valid;
@@ -312,6 +335,7 @@ module sn_cmd
         .fault_code(f_code[s]),
         .fault_detail(f_detail[s]),
         .fault_ring_err(f_ring_err[s]),
+        .fault_src(f_src[s]),
         .mode(w_mode[s]),
         .kv_en(w_kv_en[s]),
         .layers(w_layers[s]),
@@ -329,6 +353,13 @@ module sn_cmd
         .random(w_random[s]),
         .layer_switch(w_layer_switch[s]),
         .save_addr(w_save[s]),
+        .batched(w_batched[s]),
+        .prompt1(w_prompt1[s]),
+        .count1(w_count1[s]),
+        .tokens1(w_tokens1[s]),
+        .logits1(w_logits1[s]),
+        .kv1(w_kv1[s]),
+        .random1(w_random1[s]),
         .start_req(w_start_req[s]),
         .start_gnt(start_gnt[s]),
         .own(own[s]),
@@ -336,6 +367,7 @@ module sn_cmd
         .job_start(w_job_start[s]),
         .job_done(j_done[s]),
         .generated(j_generated[s]),
+        .generated1(j_generated1[s]),
         .scored(j_scored[s])
     );
 
@@ -362,14 +394,17 @@ module sn_cmd
         .dma_err(dma_ctl.err && own[s]),
         .dma_err_code(dma_ctl.err_code),
         .dma_err_addr(dma_ctl.err_addr),
+        .dma_err_src(dma_ctl.err_src),
         .token_err(j_token_err[s]),
         .token_err_index(j_token_err_index[s]),
+        .token_err_seq(j_token_err_seq[s]),
         .ring_abort(r_abort[s]),
         .flush_hold(ring_open || j_wr_open[s]),
         .fault(f_fault[s]),
         .fault_code(f_code[s]),
         .fault_detail(f_detail[s]),
         .fault_ring_err(f_ring_err[s]),
+        .fault_src(f_src[s]),
         .flush(f_flush[s]),
         .flush_pending(f_flush_pending[s]),
         .code_open(f_code_open[s])
@@ -391,15 +426,22 @@ module sn_cmd
         .prompt(w_prompt[s]),
         .count(w_count[s]),
         .scoring_mode(w_mode[s] == MODE_SCORING),
-        .sampled_mode(w_mode[s] == MODE_SAMPLED),
+        .sampled_mode((w_mode[s] == MODE_SAMPLED) || (w_mode[s] == MODE_BATCH_SAMPLED)),
+        .batched_mode(w_batched[s]),
         .kv_mode(w_kv_en[s]),
         .window_cap(w_window[s]),
         .vocab(w_vocab[s]),
         .tokens_base(w_tokens[s]),
         .logits_base(w_logits[s]),
         .rand_base(w_random[s]),
+        .prompt1(w_prompt1[s]),
+        .count1(w_count1[s]),
+        .tokens_base1(w_tokens1[s]),
+        .logits_base1(w_logits1[s]),
+        .rand_base1(w_random1[s]),
         .done(j_done[s]),
         .generated(j_generated[s]),
+        .generated1(j_generated1[s]),
         .scored(j_scored[s]),
         .shape_start(j_shape_start[s]),
         .shape_done(shape_done && run_sel == 1'(s)),
@@ -410,25 +452,36 @@ module sn_cmd
         .run_spill(j_run_spill[s]),
         .run_rows(j_run_rows[s]),
         .run_head_first(j_run_head_first[s]),
+        .run_batched(j_run_batched[s]),
+        .run_live(j_run_live[s]),
+        .run_decode1(j_run_decode1[s]),
+        .run_spill1(j_run_spill1[s]),
+        .run_rows1(j_run_rows1[s]),
         .run_done(run_done && run_sel == 1'(s)),
         .tok_rd(tok_rd && run_sel == 1'(s)),
         .tok_rd_row(tok_rd_row),
+        .tok_rd_seq(tok_rd_seq),
         .tok_rd_valid(j_tok_rd_valid[s]),
         .tok_rd_token(j_tok_rd_token[s]),
         .head_done(head_done && run_sel == 1'(s)),
         .head_token(head_token),
+        .head_token1(head_token1),
         .logit_addr(j_logit_addr[s]),
+        .logit_addr1(j_logit_addr1[s]),
         .rand_word(j_rand_word[s]),
+        .rand_word1(j_rand_word1[s]),
         .rd_req_valid(j_rd_valid[s]),
         .rd_req_ready(dma_rd.req_ready && run_sel == 1'(s)),
         .rd_req_addr(j_rd_addr[s]),
         .rd_req_words(j_rd_words[s]),
+        .rd_req_src(j_rd_src[s]),
         .rd_data_valid(dma_rd.data_valid && run_sel == 1'(s)),
         .rd_data(dma_rd.data),
         .wr_req_valid(j_wr_valid[s]),
         .wr_req_ready(dma_wr.req_ready && run_sel == 1'(s)),
         .wr_req_addr(j_wr_addr[s]),
         .wr_req_beats(j_wr_beats[s]),
+        .wr_req_src(j_wr_src[s]),
         .wr_data_valid(j_wr_data_valid[s]),
         .wr_data_ready(dma_wr.data_ready && run_sel == 1'(s)),
         .wr_data(j_wr_data[s]),
@@ -442,7 +495,8 @@ module sn_cmd
         .resp_last(dma_ctl.resp_last),
         .resp_ok(dma_ctl.resp_ok),
         .token_err(j_token_err[s]),
-        .token_err_index(j_token_err_index[s])
+        .token_err_index(j_token_err_index[s]),
+        .token_err_seq(j_token_err_seq[s])
     );
   end
 
@@ -473,6 +527,7 @@ module sn_cmd
       .resume_ctx(resume_ctx),
       .shape_start(sw_shape_start),
       .shape_done(shape_done),
+      .window(shape.c),
       .halt(halt),
       .flush(flush),
       .dma_rd_idle(dma_ctl.rd_idle),
@@ -516,6 +571,7 @@ module sn_cmd
       .logits(w_logits[shape_sel]),
       .kv(w_kv[shape_sel]),
       .random(w_random[shape_sel]),
+      .kv1(w_kv1[shape_sel]),
       .job(shape),
       .done(shape_done)
   );
@@ -539,6 +595,14 @@ module sn_cmd
       .logit_addr(j_logit_addr[run_sel]),
       .rand_word(j_rand_word[run_sel]),
       .run_done(run_done),
+      .run_batched(j_run_batched[run_sel]),
+      .run_live(j_run_live[run_sel]),
+      .run_decode1(j_run_decode1[run_sel]),
+      .run_spill1(j_run_spill1[run_sel]),
+      .run_rows1(j_run_rows1[run_sel]),
+      .window(shape.c),
+      .logit_addr1(j_logit_addr1[run_sel]),
+      .rand_word1(j_rand_word1[run_sel]),
       .layer_switch(w_layer_switch[run_sel]),
       .bnd_req(layer_bnd_req),
       .bnd_go(layer_bnd_go),
@@ -548,10 +612,12 @@ module sn_cmd
       .resume_ctx(resume_ctx),
       .tok_rd(tok_rd),
       .tok_rd_row(tok_rd_row),
+      .tok_rd_seq(tok_rd_seq),
       .tok_rd_valid(j_tok_rd_valid[run_sel]),
       .tok_rd_token(j_tok_rd_token[run_sel]),
       .head_done(head_done),
       .head_token(head_token),
+      .head_token1(head_token1),
       .op(op),
       .wld_valid(wld_valid),
       .wld_ready(op_wld.ready && !sw_bus),
@@ -569,6 +635,7 @@ module sn_cmd
       .head_ready(op_head.ready),
       .head_op_done(op_head.done),
       .head_data(op_head.done_data[TOKEN_W-1:0]),
+      .head_data1(op_head.done_data[16+:TOKEN_W]),
       .spm_valid(spm_valid),
       .spm_ready(op_spm.ready && !sw_bus),
       .spm_done(op_spm.done && !sw_bus),
@@ -594,12 +661,12 @@ module sn_cmd
   // Job bus: the running session alone. Every job write is a token write.
   assign dma_rd.req_valid = j_rd_valid[run_sel];
   assign dma_rd.req_addr = j_rd_addr[run_sel];
-  assign dma_rd.req_src = SRC_SHARED;
+  assign dma_rd.req_src = j_rd_src[run_sel];
   assign dma_rd.req_words = j_rd_words[run_sel];
   assign dma_ctl.wr_token = 1'b1;
   assign dma_wr.req_valid = j_wr_valid[run_sel];
   assign dma_wr.req_addr = j_wr_addr[run_sel];
-  assign dma_wr.req_src = SRC_SHARED;
+  assign dma_wr.req_src = j_wr_src[run_sel];
   assign dma_wr.req_beats = j_wr_beats[run_sel];
   assign dma_wr.data_valid = j_wr_data_valid[run_sel];
   assign dma_wr.data = j_wr_data[run_sel];

@@ -6,7 +6,7 @@
 module sn_cmd_chk
   import sn_pkg::*;
 #(
-    localparam int CTX_W  = LAYER_W + 2 * COUNT_W + 3,
+    localparam int CTX_W  = LAYER_W + 3 * COUNT_W + 8,
     localparam int HELD_W = COUNT_W + 1
 ) (
     input logic clk,

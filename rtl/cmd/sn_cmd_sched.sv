@@ -4,10 +4,12 @@
 // is waiting and answer go otherwise, in the same cycle. A switch drains,
 // saves the outgoing X rows at a layer boundary, swaps, derives the shape,
 // reloads the tables on a tag miss, restores the incoming rows and resumes.
+// A batched job saves and restores the live rows of each sequence, sequence 0
+// first, each range in its own blocks.
 module sn_cmd_sched
   import sn_pkg::*;
 #(
-    localparam int CTX_W = LAYER_W + 2 * COUNT_W + 3,
+    localparam int CTX_W = LAYER_W + 3 * COUNT_W + 8,
     localparam int TAG_W = ADDR_W + (LAYER_W + 1) + (HEAD_W + 1) + FDIM_W + VOCAB_W + COUNT_W
 ) (
     input logic clk,
@@ -40,9 +42,11 @@ module sn_cmd_sched
     output logic layer_resume,
     output logic [CTX_W-1:0] resume_ctx,
 
-    // Job shape of the incoming session
+    // Job shape of the incoming session, and the window C of the session that
+    // holds the units, where sequence 1's rows start
     output logic shape_start,
-    input  logic shape_done,
+    input logic shape_done,
+    input logic [COUNT_W-1:0] window,
 
     // Drain state
     input logic halt,
@@ -67,6 +71,14 @@ module sn_cmd_sched
 );
 
   localparam int SETTLE = 3;
+
+  // Context fields
+  localparam int CTX_SPILL = LAYER_W + 2 * COUNT_W;
+  localparam int CTX_DECODE = CTX_SPILL + 1;
+  localparam int CTX_BATCHED = CTX_SPILL + 3;
+  localparam int CTX_LIVE = CTX_SPILL + 4;
+  localparam int CTX_DECODE1 = CTX_SPILL + 6;
+  localparam int CTX_ROWS1 = CTX_SPILL + 8;
 
   typedef enum logic [3:0] {
     SW_IDLE,
@@ -110,6 +122,14 @@ module sn_cmd_sched
   logic [RINGS-1:0] park_layer;
   logic [COUNT_W-1:0] cur_rows;
   logic cur_decode;
+  logic cur_batched;
+  logic [SEQS-1:0] cur_live;
+  logic [COUNT_W-1:0] cur_rows1;
+  logic cur_decode1;
+  logic [COUNT_W-1:0] range1_row;
+  logic [COUNT_W-1:0] range1_rows;
+  logic blk_seq;
+  logic blk_more;
 
   // Waiting sessions. A parked job whose abort has been taken is no longer
   // waiting; its walker goes to the status write on its own.
@@ -254,17 +274,38 @@ module sn_cmd_sched
   end
 
   // Rows of the save and the restore: every window row of a prefill, the
-  // last row alone of a cached decode
-  assign cur_rows   = resume_ctx[COUNT_W-1:0];
-  assign cur_decode = resume_ctx[CTX_W-2];
+  // last row alone of a cached decode. A batched job has a range for each
+  // live sequence, and sequence 1's starts at X row C.
+  assign cur_rows = resume_ctx[COUNT_W-1:0];
+  assign cur_decode = resume_ctx[CTX_DECODE];
+  assign cur_batched = resume_ctx[CTX_BATCHED];
+  assign cur_live = resume_ctx[CTX_LIVE+:SEQS];
+  assign cur_rows1 = resume_ctx[CTX_ROWS1+:COUNT_W];
+  assign cur_decode1 = resume_ctx[CTX_DECODE1];
+  assign range1_row = window + (cur_decode1 ? cur_rows1 - 1'b1 : '0);
+  assign range1_rows = cur_decode1 ? COUNT_W'(1) : cur_rows1;
 
   always_ff @(posedge clk) begin
     if ((sw == SW_DRAIN) || (sw == SW_SHAPE_WAIT) || (sw == SW_TBL_WAIT)) begin
       blk_row  <= cur_decode ? cur_rows - 1'b1 : '0;
       blk_left <= cur_decode ? COUNT_W'(1) : cur_rows;
+      blk_seq  <= 1'b0;
+      blk_more <= cur_batched && cur_live[1];
+      if (cur_batched && !cur_live[0]) begin
+        blk_row  <= range1_row;
+        blk_left <= range1_rows;
+        blk_seq  <= 1'b1;
+        blk_more <= 1'b0;
+      end
     end else if (sw_spm_valid && spm_ready) begin
       blk_row  <= blk_row + COUNT_W'(blk_rows);
       blk_left <= blk_left - COUNT_W'(blk_rows);
+      if (blk_more && (blk_left == COUNT_W'(blk_rows))) begin
+        blk_row  <= range1_row;
+        blk_left <= range1_rows;
+        blk_seq  <= 1'b1;
+        blk_more <= 1'b0;
+      end
     end
   end
 
@@ -283,6 +324,7 @@ module sn_cmd_sched
         sw_op.kind  = (sw == SW_SAVE) ? OP_SAVE : OP_RESTORE;
         sw_op.row   = blk_row[POS_W-1:0];
         sw_op.count = blk_rows;
+        sw_op.seq   = blk_seq;
         sw_op.addr  = {save_addr[run_sel][ADDR_W-1:4], 4'b0};
       end
       default: ;

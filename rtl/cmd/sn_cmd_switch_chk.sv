@@ -118,7 +118,7 @@ bind sn_cmd_sched sn_cmd_switch_chk u_sn_cmd_switch_chk (
     .park(park),
     .job_bnd_req(job_bnd_req),
     .layer_bnd_req(layer_bnd_req),
-    .final_next(park_ctx[CTX_W-1]),
+    .final_next(park_ctx[LAYER_W+2*COUNT_W+2]),
     .resume_free((sw == SW_IDLE) && free_any && !start_req[free_pick]),
     .start_swap((sw == SW_SWAP) && (start_gnt != '0)),
     .table_take(sw_wld_valid && wld_ready),
