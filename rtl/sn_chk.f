@@ -6,6 +6,7 @@ rtl/cmd/sn_cmd_spill_track_chk.sv
 rtl/cmd/sn_cmd_layer_chk.sv
 rtl/cmd/sn_cmd_ring_chk.sv
 rtl/cmd/sn_cmd_chk.sv
+rtl/cmd/sn_cmd_seq_chk.sv
 rtl/cmd/sn_cmd_switch_chk.sv
 rtl/common/sn_fifo_chk.sv
 rtl/csr/sn_csr_chk.sv
