@@ -29,6 +29,7 @@ rtl/macro_models/fakeram7_64x256.sv
 rtl/cmd/sn_cmd_fault.sv
 rtl/cmd/sn_cmd_fault_chk.sv
 rtl/cmd/sn_cmd_shape.sv
+rtl/cmd/sn_cmd_rows.sv
 rtl/cmd/sn_cmd_layer.sv
 rtl/cmd/sn_cmd_spill_track_chk.sv
 rtl/cmd/sn_cmd_layer_chk.sv
@@ -40,5 +41,6 @@ rtl/cmd/sn_cmd_ring_arb.sv
 rtl/cmd/sn_cmd_sched.sv
 rtl/cmd/sn_cmd.sv
 rtl/cmd/sn_cmd_chk.sv
+rtl/cmd/sn_cmd_seq_chk.sv
 dv/unit/cmd/tb_cmd_unit.sv
 dv/unit/cmd/tb_cmd.sv

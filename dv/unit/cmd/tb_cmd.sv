@@ -31,6 +31,13 @@ module tb_cmd;
     int unsigned kv;
     int unsigned random;
     int unsigned save;
+    int unsigned seq1;
+    int prompt1;
+    int count1;
+    int unsigned tokens1;
+    int unsigned logits1;
+    int unsigned kv1;
+    int unsigned random1;
   } desc_t;
 
   typedef struct {
@@ -251,6 +258,7 @@ module tb_cmd;
     bit reported;
     bit dropped;
     bit ring;
+    src_e src;
   } rd_req_t;
 
   typedef struct {
@@ -258,6 +266,7 @@ module tb_cmd;
     int beats;
     int taken;
     int session;
+    src_e src;
   } wr_req_t;
 
   // A write burst as the bus sees it. Token and row bursts name their item,
@@ -287,6 +296,7 @@ module tb_cmd;
     logic [BEAT_BYTES-1:0] strb;
     bit bad;
     longint due;
+    src_e src;
   } burst_t;
 
   rd_req_t rd_queue[$];
@@ -295,6 +305,7 @@ module tb_cmd;
   burst_t queued[$];
   burst_t issued[$];
   item_e token_items[RINGS][$];
+  int token_seqs[RINGS][$];
   item_e row_items[RINGS][$];
   longint last_b_due;
   longint spill_writes[$];
@@ -321,6 +332,7 @@ module tb_cmd;
   int rd_log_words[$];
   int flushes;
   int ring_reads[RINGS];
+  int block_reads[RINGS];
   int ring_writes[RINGS];
   int unsigned last_desc_addr[RINGS];
   int last_desc_words[RINGS];
@@ -357,6 +369,20 @@ module tb_cmd;
     return in_range(addr, 32'h0060_0000, 32'h00a0_0000) ? 1 : 0;
   endfunction
 
+  // Sequence 1 of a batched job keeps its buffers 512 KiB above those of
+  // sequence 0, see make_batched
+  function automatic src_e src_of(input int unsigned addr);
+    return addr[19] ? SRC_SEQ1 : SRC_SEQ0;
+  endfunction
+
+  // Ring whose batched job has its sequence block at addr, or -1
+  function automatic int block_ring(input int unsigned addr);
+    for (int r = 0; r < RINGS; r++) begin
+      if ((cur[r].mode == 3 || cur[r].mode == 4) && cur[r].seq1 == addr) return r;
+    end
+    return -1;
+  endfunction
+
   // Session whose job is on the job bus
   int bus_session;
   assign bus_session = session_of(job.job.tokens_base);
@@ -386,6 +412,19 @@ module tb_cmd;
     return n;
   endfunction
 
+  // Leading OK tokens of one sequence of a session's batched job
+  function automatic int leading_ok_seq(input int session, input int seq);
+    int n;
+    n = 0;
+    foreach (token_items[session][i]) begin
+      if (token_seqs[session][i] == seq) begin
+        if (token_items[session][i] != ITEM_OK) break;
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
   function automatic int count_items(input item_e items[$], input item_e state);
     int n;
     n = 0;
@@ -397,9 +436,10 @@ module tb_cmd;
   task automatic queue_row(input int unsigned addr, input int beats, input int session);
     burst_t burst;
     int room;
-    burst = '{kind: KIND_STATUS, default: 0};
+    burst = '{kind: KIND_STATUS, src: SRC_SHARED, default: 0};
     burst.kind = KIND_ROW;
     burst.session = session;
+    burst.src = src_of(addr);
     burst.item = row_items[session].size();
     row_items[session].push_back(ITEM_PENDING);
     while (beats > 0) begin
@@ -459,6 +499,8 @@ module tb_cmd;
     dma_ctl.err <= 1'b0;
     dma_ctl.err_code <= CODE_NONE;
     dma_ctl.err_addr <= '0;
+    dma_ctl.err_src <= SRC_SHARED;
+    dma_ctl.resp_src <= SRC_SHARED;
     dma_ctl.resp_token <= 1'b0;
     dma_ctl.resp_row <= 1'b0;
     dma_ctl.resp_last <= 1'b0;
@@ -474,8 +516,10 @@ module tb_cmd;
       issued.delete();
       for (int r = 0; r < RINGS; r++) begin
         token_items[r].delete();
+        token_seqs[r].delete();
         row_items[r].delete();
         ring_reads[r]  = 0;
+        block_reads[r] = 0;
         ring_writes[r] = 0;
       end
       last_b_due = 0;
@@ -497,6 +541,7 @@ module tb_cmd;
       rd_log_words.delete();
       for (int r = 0; r < RINGS; r++) begin
         token_items[r].delete();
+        token_seqs[r].delete();
         row_items[r].delete();
       end
       rd_reqs <= 0;
@@ -513,16 +558,34 @@ module tb_cmd;
       read_err = 1'b0;
       if (dma_ctl.flush) flushes <= flushes + 1;
 
-      // Descriptor reads, one slot of the ring whose head it is
+      // Descriptor reads, one slot of the ring whose head it is, and the
+      // sequence block of a batched job right after its descriptor
       if (dma_rd_ring.req_valid && dma_rd_ring.req_ready) begin
         rd_req_t entry;
         int r;
+        bit block;
         r = ring_of(dma_rd_ring.req_addr);
+        block = 1'b0;
+        if (r < 0) begin
+          r = block_ring(dma_rd_ring.req_addr);
+          block = (r >= 0);
+        end
         if (dma_ctl.flush) $fatal(1, "descriptor read taken in a flush cycle");
-        if (r < 0 || dma_rd_ring.req_addr != ring_base(
+        if (dma_rd_ring.req_src != SRC_SHARED) $fatal(1, "ring read not tagged shared");
+        if (block) begin
+          if (dma_rd_ring.req_words != 8 || dma_rd_ring.req_addr[3:0] != 0 ||
+              last_desc_addr[r] != ring_base(
+                  r
+              ) + 64 * ring_head[r] || block_reads[r] != 0)
+            $fatal(
+                1, "bad sequence block read %h %0d", dma_rd_ring.req_addr, dma_rd_ring.req_words
+            );
+          block_reads[r]++;
+        end else if (r < 0 || dma_rd_ring.req_addr != ring_base(
                 r
-            ) + 64 * ring_head[r] || dma_rd_ring.req_words != 12)
+            ) + 64 * ring_head[r] || dma_rd_ring.req_words != 12) begin
           $fatal(1, "bad descriptor read %h %0d", dma_rd_ring.req_addr, dma_rd_ring.req_words);
+        end
         if (!ring_busy[r] || status_open[r] != 0)
           $fatal(1, "descriptor read of ring %0d outside a taken slot", r);
         entry.addr = dma_rd_ring.req_addr;
@@ -531,10 +594,14 @@ module tb_cmd;
         entry.reported = 1'b0;
         entry.dropped = 1'b0;
         entry.ring = 1'b1;
+        entry.src = SRC_SHARED;
         rd_queue.push_back(entry);
         ring_reads[r]++;
-        last_desc_addr[r]  = entry.addr;
-        last_desc_words[r] = entry.words;
+        if (!block) begin
+          last_desc_addr[r] = entry.addr;
+          last_desc_words[r] = entry.words;
+          block_reads[r] = 0;
+        end
         rd_new++;
         rd_delta += 1;
       end
@@ -545,6 +612,8 @@ module tb_cmd;
         if (dma_rd.req_addr[1:0] != 0 || dma_rd.req_words == 0)
           $fatal(1, "bad read request %h %0d", dma_rd.req_addr, dma_rd.req_words);
         if (ring_of(dma_rd.req_addr) >= 0) $fatal(1, "ring read on the job read client");
+        if (dma_rd.req_src != src_of(dma_rd.req_addr))
+          $fatal(1, "read at %h tagged %s", dma_rd.req_addr, dma_rd.req_src.name());
         check_alone(session_of(dma_rd.req_addr), "read");
         entry.addr = dma_rd.req_addr;
         entry.words = int'(dma_rd.req_words);
@@ -552,6 +621,7 @@ module tb_cmd;
         entry.reported = 1'b0;
         entry.dropped = 1'b0;
         entry.ring = 1'b0;
+        entry.src = dma_rd.req_src;
         rd_queue.push_back(entry);
         rd_log_addr.push_back(entry.addr);
         rd_log_words.push_back(entry.words);
@@ -605,6 +675,7 @@ module tb_cmd;
             dma_ctl.err <= 1'b1;
             dma_ctl.err_code <= rd_err_code;
             dma_ctl.err_addr <= {rd_queue[0].addr[31:4], 4'b0};
+            dma_ctl.err_src <= rd_queue[0].src;
           end
           rd_queue[0].reported = 1'b1;
         end else begin
@@ -628,11 +699,14 @@ module tb_cmd;
         if (ring_of(dma_wr.req_addr) >= 0)
           $fatal(1, "status write to %h on the job write client", dma_wr.req_addr);
         if (!dma_ctl.wr_token) $fatal(1, "token write to %h without wr_token", dma_wr.req_addr);
+        if (dma_wr.req_src != src_of(dma_wr.req_addr))
+          $fatal(1, "token write at %h tagged %s", dma_wr.req_addr, dma_wr.req_src.name());
         check_alone(session_of(dma_wr.req_addr), "token write");
         entry.addr = dma_wr.req_addr;
         entry.beats = int'(dma_wr.req_beats);
         entry.taken = 0;
         entry.session = session_of(dma_wr.req_addr);
+        entry.src = dma_wr.req_src;
         wr_queue.push_back(entry);
         wr_new++;
       end
@@ -647,10 +721,12 @@ module tb_cmd;
                 r
             ) + 64 * ring_head[r] + 48 || dma_wr_ring.req_beats != 1)
           $fatal(1, "bad status write %h %0d", dma_wr_ring.req_addr, dma_wr_ring.req_beats);
+        if (dma_wr_ring.req_src != SRC_SHARED) $fatal(1, "status write not tagged shared");
         entry.addr = dma_wr_ring.req_addr;
         entry.beats = int'(dma_wr_ring.req_beats);
         entry.taken = 0;
         entry.session = r;
+        entry.src = SRC_SHARED;
         wr_ring_queue.push_back(entry);
         ring_writes[r]++;
         wr_new++;
@@ -662,17 +738,19 @@ module tb_cmd;
         wr_queue[0].taken++;
         if (dma_wr.data_last != (wr_queue[0].taken == wr_queue[0].beats))
           $fatal(1, "write last flag out of place");
-        burst = '{kind: KIND_STATUS, default: 0};
+        burst = '{kind: KIND_STATUS, src: SRC_SHARED, default: 0};
         burst.addr = wr_queue[0].addr;
         burst.beats = 1;
         burst.last = 1'b1;
         burst.kind = KIND_TOKEN;
         burst.session = wr_queue[0].session;
+        burst.src = wr_queue[0].src;
         burst.data = dma_wr.data;
         burst.strb = dma_wr.strb;
         burst.bad = burst_bad(burst.addr, 1);
         burst.item = token_items[burst.session].size();
         token_items[burst.session].push_back(ITEM_PENDING);
+        token_seqs[burst.session].push_back(burst.src == SRC_SEQ1);
         queued.push_back(burst);
         void'(wr_queue.pop_front());
       end
@@ -682,7 +760,7 @@ module tb_cmd;
         wr_ring_queue[0].taken++;
         if (dma_wr_ring.data_last != (wr_ring_queue[0].taken == wr_ring_queue[0].beats))
           $fatal(1, "status last flag out of place");
-        burst = '{kind: KIND_STATUS, default: 0};
+        burst = '{kind: KIND_STATUS, src: SRC_SHARED, default: 0};
         burst.addr = wr_ring_queue[0].addr;
         burst.beats = 1;
         burst.last = 1'b1;
@@ -700,6 +778,7 @@ module tb_cmd;
         s = session_of(head_done_op.addr);
         check_alone(s, "logits row");
         queue_row(head_done_op.addr, cur[s].vocab / 4, s);
+        if (head_done_op.count == 2) queue_row(head_done_op.addr1, cur[s].vocab / 4, s);
       end
 
       // A flush finds no half-taken write and drops the queued bursts. No
@@ -747,7 +826,9 @@ module tb_cmd;
             dma_ctl.err <= 1'b1;
             dma_ctl.err_code <= wr_err_code;
             dma_ctl.err_addr <= burst.addr;
+            dma_ctl.err_src <= burst.src;
           end
+          dma_ctl.resp_src <= burst.src;
           dma_ctl.resp_token <= (burst.kind == KIND_TOKEN);
           dma_ctl.resp_row <= (burst.kind == KIND_ROW);
           dma_ctl.resp_last <= burst.last;
@@ -973,27 +1054,51 @@ module tb_cmd;
     end
   end
 
-  // Head tokens, a list per session. The head unit takes the next token of
-  // the session whose logits an OP_HEAD writes when it takes the operation.
+  // Head tokens, a list per session and sequence. The head unit takes the
+  // next token of the session whose logits an OP_HEAD writes when it takes
+  // the operation, and a two-row operation takes one of each sequence, the
+  // second row's in bits 28:16.
   int head_list[$];
+  int head_list1[$];
   int session_heads[RINGS][$];
+  int session_heads1[RINGS][$];
   int head_used[RINGS];
+  int head_used1[RINGS];
   int head_session;
-  logic [31:0] next_head0;
-  logic [31:0] next_head1;
+  logic [15:0] next_head0;
+  logic [15:0] next_head1;
+  logic [15:0] next_head0_seq1;
+  logic [15:0] next_head1_seq1;
+  logic [15:0] head_seq0;
+  logic [15:0] head_seq1;
 
   assign head_session = session_of(op_head.op.addr);
   assign next_head0 =
-      32'((head_used[0] < session_heads[0].size()) ? session_heads[0][head_used[0]] : 5);
+      16'((head_used[0] < session_heads[0].size()) ? session_heads[0][head_used[0]] : 5);
   assign next_head1 =
-      32'((head_used[1] < session_heads[1].size()) ? session_heads[1][head_used[1]] : 5);
-  assign head_token = (head_session == 0) ? next_head0 : next_head1;
+      16'((head_used[1] < session_heads[1].size()) ? session_heads[1][head_used[1]] : 5);
+  assign next_head0_seq1 =
+      16'((head_used1[0] < session_heads1[0].size()) ? session_heads1[0][head_used1[0]] : 5);
+  assign next_head1_seq1 =
+      16'((head_used1[1] < session_heads1[1].size()) ? session_heads1[1][head_used1[1]] : 5);
+  assign head_seq0 = (head_session == 0) ? next_head0 : next_head1;
+  assign head_seq1 = (head_session == 0) ? next_head0_seq1 : next_head1_seq1;
+  assign head_token = (op_head.op.count == 2) ? {head_seq1, head_seq0} :
+      {16'h0, op_head.op.seq ? head_seq1 : head_seq0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int r = 0; r < RINGS; r++) head_used[r] <= 0;
+      for (int r = 0; r < RINGS; r++) begin
+        head_used[r]  <= 0;
+        head_used1[r] <= 0;
+      end
     end else if (op_head.valid && op_head.ready && op_head.op.kind == OP_HEAD) begin
-      head_used[head_session] <= head_used[head_session] + 1;
+      if (op_head.op.count == 2 || !op_head.op.seq) begin
+        head_used[head_session] <= head_used[head_session] + 1;
+      end
+      if (op_head.op.count == 2 || op_head.op.seq) begin
+        head_used1[head_session] <= head_used1[head_session] + 1;
+      end
     end
   end
 
@@ -1235,10 +1340,14 @@ module tb_cmd;
   int want_layer_at[$];
   int want_layer_row[$];
   int want_layer_count[$];
+  int want_layer_row1[$];
+  int want_layer_count1[$];
   int want_generated;
   int want_scored;
   int want_decodes;
   int want_tokens[$];
+  int want_generated1;
+  int want_tokens1[$];
 
   function automatic op_t op_plain(input op_kind_e kind);
     op_t op;
@@ -1248,11 +1357,14 @@ module tb_cmd;
   endfunction
 
   // A layer boundary of a job that switches by layer, with the live X rows a
-  // switch there saves
-  task automatic note_layer_bound(input int row, input int count);
+  // switch there saves, in a second range for sequence 1 of a batched job
+  task automatic note_layer_bound(input int row, input int count, input int row1 = 0,
+                                  input int count1 = 0);
     want_layer_at.push_back(want_main.size());
     want_layer_row.push_back(row);
     want_layer_count.push_back(count);
+    want_layer_row1.push_back(row1);
+    want_layer_count1.push_back(count1);
   endtask
 
   task automatic want_prefill(input int rows, input int layers, input int first_head,
@@ -1454,8 +1566,12 @@ module tb_cmd;
     want_layer_at.delete();
     want_layer_row.delete();
     want_layer_count.delete();
+    want_layer_row1.delete();
+    want_layer_count1.delete();
     want_tokens.delete();
+    want_tokens1.delete();
     want_generated = 0;
+    want_generated1 = 0;
     want_scored = 0;
     want_decodes = 0;
     want_main.push_back(op_plain(OP_TBL_JOB));
@@ -1507,6 +1623,241 @@ module tb_cmd;
     end
   endtask
 
+  // Batched jobs, from the contract: step k runs each live sequence s with
+  // n = P_s + k tokens on its window of T_s = min(n, C) rows, at X rows s*C
+  // onward. The rows of both sequences form one list, sequence 0 first, and
+  // every phase cuts its blocks from that list, so a block holds at most two
+  // slot ranges. A sequence drops out after EOS or its N-th token.
+  int list_row[$];
+  int list_seq[$];
+  int list_pos[$];
+
+  function automatic op_t range_op(input op_kind_e kind, input int layer, input int row,
+                                   input int count, input int seq);
+    op_t op;
+    op = op_plain(kind);
+    op.layer = LAYER_W'(layer);
+    op.row = POS_W'(row);
+    op.count = BCOUNT_W'(count);
+    op.seq = 1'(seq);
+    return op;
+  endfunction
+
+  // Rows of sequence 0 in block b of n rows, or n when it has no second range
+  function automatic int block_split(input int b, input int n);
+    for (int i = 1; i < n; i++) if (list_seq[b+i] != list_seq[b]) return i;
+    return 0;
+  endfunction
+
+  task automatic want_block_norms(input int b, input int n, input bit wsel);
+    int  split;
+    op_t op;
+    split = block_split(b, n);
+    op = range_op(OP_NORM, 0, list_row[b], (split != 0) ? split : n, list_seq[b]);
+    op.wsel = wsel;
+    want_main.push_back(op);
+    if (split != 0) begin
+      op = range_op(OP_NORM, 0, list_row[b+split], n - split, 1);
+      op.slot = SLOT_W'(split);
+      op.wsel = wsel;
+      want_main.push_back(op);
+    end
+  endtask
+
+  function automatic op_t block_matmul(input int layer, input matrix_e matrix, input int b,
+                                       input int n);
+    op_t op;
+    int  split;
+    split = block_split(b, n);
+    op = range_op(OP_MATMUL, layer, list_row[b], n, list_seq[b]);
+    op.matrix = matrix;
+    op.split = BCOUNT_W'(split);
+    op.row1 = POS_W'((split != 0) ? list_row[b+split] : 0);
+    if (matrix == MAT_DOWN) op.codes = CREG_FCODES;
+    return op;
+  endfunction
+
+  task automatic want_batched_step(input desc_t d, input int step, input bit live[2],
+                                   input int rows[2], input bit decode[2], input bit spill[2],
+                                   input int window0[$], input int window1[$]);
+    op_t op;
+    int  len;
+    int  first[2];
+    int  last [2];
+    list_row.delete();
+    list_seq.delete();
+    list_pos.delete();
+    for (int s = 0; s < 2; s++) begin
+      if (!live[s]) continue;
+      for (int p = decode[s] ? rows[s] - 1 : 0; p < rows[s]; p++) begin
+        list_row.push_back(s * d.window + p);
+        list_seq.push_back(s);
+        list_pos.push_back(p);
+      end
+      first[s] = s * d.window + (decode[s] ? rows[s] - 1 : 0);
+      last[s]  = s * d.window + rows[s] - 1;
+    end
+    len = list_row.size();
+
+    foreach (list_row[i]) begin
+      op = range_op(OP_EMBED, 0, list_row[i], 0, list_seq[i]);
+      op.token = TOKEN_W'((list_seq[i] == 0) ? window0[list_pos[i]] : window1[list_pos[i]]);
+      want_main.push_back(op);
+    end
+    for (int l = 0; l < d.layers; l++) begin
+      if (l > 0) note_batched_bound(live, first, last);
+      for (int set = 0; set < 2; set++) begin
+        op = op_plain(OP_TBL_NORM);
+        op.norm_sel = NORM_SEL_W'(2 * l + set);
+        op.wsel = 1'(set);
+        want_main.push_back(op);
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (!live[s] || !decode[s]) continue;
+        for (int p = 0; p < rows[s] - 1; p += BLOCK_MAX) begin
+          want_main.push_back(range_op(
+                              OP_FILL,
+                              l,
+                              s * d.window + p,
+                              (rows[s] - 1 - p < BLOCK_MAX) ? rows[s] - 1 - p : BLOCK_MAX,
+                              s
+                              ));
+        end
+      end
+      for (int b = 0; b < len; b += BLOCK_MAX) begin
+        int n;
+        int split;
+        n = (len - b < BLOCK_MAX) ? len - b : BLOCK_MAX;
+        split = block_split(b, n);
+        want_block_norms(b, n, 1'b0);
+        want_main.push_back(block_matmul(l, MAT_K, b, n));
+        want_main.push_back(block_matmul(l, MAT_V, b, n));
+        if (spill[list_seq[b]])
+          want_main.push_back(range_op(
+                              OP_SPILL, l, list_row[b], (split != 0) ? split : n, list_seq[b]));
+        if (split != 0 && spill[1])
+          want_main.push_back(range_op(OP_SPILL, l, list_row[b+split], n - split, 1));
+      end
+      for (int b = 0; b < len; b += ATT_BLOCK_MAX) begin
+        int n;
+        n = (len - b < ATT_BLOCK_MAX) ? len - b : ATT_BLOCK_MAX;
+        want_block_norms(b, n, 1'b0);
+        want_main.push_back(block_matmul(l, MAT_Q, b, n));
+        for (int i = 0; i < n; i++) begin
+          op = range_op(OP_ATTEND, 0, list_row[b+i], 0, list_seq[b+i]);
+          op.slot = SLOT_W'(i);
+          want_main.push_back(op);
+        end
+        op = op_plain(OP_A8);
+        op.count = BCOUNT_W'(n);
+        op.src = VREG_A;
+        op.codes = CREG_CODEBUF;
+        want_main.push_back(op);
+        want_main.push_back(block_matmul(l, MAT_O, b, n));
+      end
+      for (int b = 0; b < len; b += FFN_ROWS) begin
+        int n;
+        n = (len - b < FFN_ROWS) ? len - b : FFN_ROWS;
+        want_block_norms(b, n, 1'b1);
+        want_main.push_back(block_matmul(l, MAT_GATE, b, n));
+        op = op_plain(OP_A8);
+        op.count = BCOUNT_W'(n);
+        op.src = VREG_F;
+        op.codes = CREG_FCODES;
+        want_main.push_back(op);
+        want_main.push_back(block_matmul(l, MAT_DOWN, b, n));
+      end
+    end
+    note_batched_bound(live, first, last);
+    op = op_plain(OP_TBL_NORM);
+    op.norm_sel = NORM_SEL_W'(2 * d.layers);
+    want_main.push_back(op);
+    for (int s = 0, slot = 0; s < 2; s++) begin
+      if (!live[s]) continue;
+      op = range_op(OP_NORM, 0, s * d.window + rows[s] - 1, 1, s);
+      op.slot = SLOT_W'(slot++);
+      want_main.push_back(op);
+    end
+    op = op_plain(OP_HEAD);
+    if (live[0] && live[1]) begin
+      op.count = BCOUNT_W'(2);
+      op.addr = d.logits + 4 * step * d.vocab;
+      op.addr1 = d.logits1 + 4 * step * d.vocab;
+      op.rand_word = (d.mode == 4) ? mem_word(d.random + 4 * step) : 32'h0;
+      op.rand_word1 = (d.mode == 4) ? mem_word(d.random1 + 4 * step) : 32'h0;
+    end else begin
+      op.count = BCOUNT_W'(1);
+      op.seq   = live[1];
+      op.addr  = (live[1] ? d.logits1 : d.logits) + 4 * step * d.vocab;
+      if (d.mode == 4) op.rand_word = mem_word((live[1] ? d.random1 : d.random) + 4 * step);
+    end
+    want_main.push_back(op);
+  endtask
+
+  // Live rows of both sequences at a layer boundary, the first live range
+  // first
+  task automatic note_batched_bound(input bit live[2], input int first[2], input int last[2]);
+    if (live[0] && live[1])
+      note_layer_bound(first[0], last[0] - first[0] + 1, first[1], last[1] - first[1] + 1);
+    else if (live[0]) note_layer_bound(first[0], last[0] - first[0] + 1);
+    else note_layer_bound(first[1], last[1] - first[1] + 1);
+  endtask
+
+  task automatic want_batched_job(input desc_t d, input int prompt0[$], input int prompt1[$]);
+    int seq0[$];
+    int seq1[$];
+    bit live[2];
+    want_main.delete();
+    want_bounds.delete();
+    want_layer_at.delete();
+    want_layer_row.delete();
+    want_layer_count.delete();
+    want_layer_row1.delete();
+    want_layer_count1.delete();
+    want_tokens.delete();
+    want_tokens1.delete();
+    want_generated = 0;
+    want_generated1 = 0;
+    want_scored = 0;
+    want_decodes = 0;
+    want_main.push_back(op_plain(OP_TBL_JOB));
+    seq0 = prompt0;
+    seq1 = prompt1;
+    live[0] = 1'b1;
+    live[1] = 1'b1;
+    for (int k = 0; live[0] || live[1]; k++) begin
+      int rows[2];
+      bit decode[2];
+      bit spill[2];
+      int window0[$];
+      int window1[$];
+      for (int s = 0; s < 2; s++) begin
+        int n;
+        n = ((s == 0) ? d.prompt : d.prompt1) + k;
+        rows[s] = (n < d.window) ? n : d.window;
+        decode[s] = live[s] && d.kv_en != 0 && k > 0 && n <= d.window;
+        spill[s] = live[s] && d.kv_en != 0 && n < d.window;
+        if (decode[s]) want_decodes++;
+      end
+      for (int i = seq0.size() - rows[0]; i < seq0.size(); i++) window0.push_back(seq0[i]);
+      for (int i = seq1.size() - rows[1]; i < seq1.size(); i++) window1.push_back(seq1[i]);
+      want_batched_step(d, k, live, rows, decode, spill, window0, window1);
+      want_bounds.push_back(want_main.size());
+      if (live[0]) begin
+        seq0.push_back(head_list[k]);
+        want_tokens.push_back(head_list[k]);
+        want_generated++;
+        if (head_list[k] == EOS_TOKEN || k + 1 == d.count) live[0] = 1'b0;
+      end
+      if (live[1]) begin
+        seq1.push_back(head_list1[k]);
+        want_tokens1.push_back(head_list1[k]);
+        want_generated1++;
+        if (head_list1[k] == EOS_TOKEN || k + 1 == d.count1) live[1] = 1'b0;
+      end
+    end
+  endtask
+
   // Section addresses at the table load
   bit job_checked;
 
@@ -1545,7 +1896,9 @@ module tb_cmd;
           job.job.cos_base != 32'(cosine) || job.job.sin_base != 32'(sine) ||
           job.job.exp_base != 32'(exp_table) || job.job.sig_base != 32'(exp_table + 4100) ||
           job.job.tokens_base != c.tokens || job.job.logits_base != c.logits ||
-          job.job.kv_base != c.kv || job.job.rand_base != c.random)
+          job.job.kv_base != c.kv || job.job.rand_base != c.random ||
+          job.job.batched != (c.mode == 3 || c.mode == 4) ||
+          (job.job.batched && job.job.kv_base1 != c.kv1))
         $fatal(1, "job shape or section address mismatch");
       job_checked <= 1'b1;
     end
@@ -1584,6 +1937,31 @@ module tb_cmd;
     d.kv = 32'h0040_0000 + offset;
     d.random = 32'h0050_0000 + offset;
     d.save = 32'hdead_beef;
+    d.seq1 = 32'hdead_beef;
+    d.prompt1 = 0;
+    d.count1 = 0;
+    d.tokens1 = 0;
+    d.logits1 = 0;
+    d.kv1 = 0;
+    d.random1 = 0;
+    return d;
+  endfunction
+
+  // A batched job: sequence 1 keeps its buffers 512 KiB above sequence 0's
+  // and its block in a page of its ring
+  function automatic desc_t make_batched(input int mode, input int window, input int prompt,
+                                         input int count, input int prompt1, input int count1,
+                                         input int layers, input int heads, input int ffn,
+                                         input int vocab, input int ring = 0);
+    desc_t d;
+    d = make_desc(mode, window, prompt, count, layers, heads, ffn, vocab, ring);
+    d.seq1 = ring_base(ring) + 32'h2000;
+    d.prompt1 = prompt1;
+    d.count1 = count1;
+    d.tokens1 = d.tokens + 32'h0008_0000;
+    d.logits1 = d.logits + 32'h0008_0000;
+    d.kv1 = d.kv + 32'h0008_0000;
+    d.random1 = d.random + 32'h0008_0000;
     return d;
   endfunction
 
@@ -1601,8 +1979,16 @@ module tb_cmd;
     put_word(a + 32, d.kv);
     put_word(a + 36, d.random);
     put_word(a + 40, d.save);
-    put_word(a + 44, 32'hdead_beef);
+    put_word(a + 44, d.seq1);
     for (int i = 48; i < 64; i++) mem[a+i] = 8'hee;
+    if ((d.mode == 3 || d.mode == 4) && d.seq1[3:0] == 0) begin
+      put_word(d.seq1 + 0, 32'(d.prompt1) | (32'(d.count1) << 16));
+      put_word(d.seq1 + 4, d.tokens1);
+      put_word(d.seq1 + 8, d.logits1);
+      put_word(d.seq1 + 12, d.kv1);
+      put_word(d.seq1 + 16, d.random1);
+      for (int i = 20; i < 32; i += 4) put_word(d.seq1 + i, 32'hbad0_0000 + i);
+    end
   endtask
 
   // Prompt tokens below the vocabulary, with a guard pattern after them
@@ -1614,6 +2000,74 @@ module tb_cmd;
     end
     for (int i = 2 * d.prompt; i < 2 * (d.prompt + d.count) + 32; i++) mem[d.tokens+i] = 8'ha5;
     for (int k = 0; k < d.count + 4; k++) put_word(d.random + 4 * k, $urandom());
+  endtask
+
+  // Both prompts, each with its guard pattern and random words. With
+  // same_prompts set, sequence 1's prompt is a copy of sequence 0's in its
+  // own buffer.
+  bit same_prompts;
+
+  task automatic write_batched_tokens(input desc_t d, output int tokens0[$], output int tokens1[$]);
+    desc_t one;
+    write_tokens(d, tokens0);
+    one = d;
+    one.prompt = d.prompt1;
+    one.count = d.count1;
+    one.tokens = d.tokens1;
+    one.random = d.random1;
+    write_tokens(one, tokens1);
+    if (same_prompts) begin
+      tokens1 = tokens0;
+      foreach (tokens0[i]) put_token(d.tokens1 + 2 * i, tokens0[i]);
+    end
+  endtask
+
+  // Random word reads of a batched job: in step k the live sequences read
+  // RAND_s + 4 k, sequence 0 first
+  task automatic expect_batched_rand(input desc_t d, input int steps0, input int steps1);
+    int unsigned want[$];
+    int unsigned seen[$];
+    for (int k = 0; k < steps0 || k < steps1; k++) begin
+      if (d.mode == 4 && k < steps0) want.push_back(d.random + 4 * k);
+      if (d.mode == 4 && k < steps1) want.push_back(d.random1 + 4 * k);
+    end
+    foreach (rd_log_addr[i]) begin
+      if (in_range(
+              rd_log_addr[i], d.random, d.random + 32'h1_0000
+          ) || in_range(
+              rd_log_addr[i], d.random1, d.random1 + 32'h1_0000
+          )) begin
+        if (rd_log_words[i] != 1) $fatal(1, "random word read of %0d words", rd_log_words[i]);
+        seen.push_back(rd_log_addr[i]);
+      end
+    end
+    if (seen != want)
+      $fatal(
+          1,
+          "%0d random word reads, want %0d (first %h, want %h)",
+          seen.size(),
+          want.size(),
+          (seen.size() != 0) ? seen[0] : 0,
+          (want.size() != 0) ? want[0] : 0
+      );
+    checks++;
+  endtask
+
+  // Window reads of a batched job: sequence 0's prompt before sequence 1's
+  task automatic expect_window_order(input desc_t d);
+    int last0;
+    int first1;
+    last0  = -1;
+    first1 = -1;
+    foreach (rd_log_addr[i]) begin
+      if ((rd_log_addr[i] & ~32'h7_ffff) == (d.tokens & ~32'h7_ffff)) last0 = i;
+      if (first1 < 0 && (rd_log_addr[i] & ~32'h7_ffff) == (d.tokens1 & ~32'h7_ffff)) first1 = i;
+    end
+    if (last0 < 0 || first1 < 0 || first1 < last0)
+      $fatal(
+          1, "window reads out of order: sequence 0 last %0d, sequence 1 first %0d", last0, first1
+      );
+    checks++;
   endtask
 
   // Random word reads: exactly one word per generated step, in step order
@@ -1645,8 +2099,10 @@ module tb_cmd;
     write_desc(tail[ring], d, ring);
     cur[ring] = d;
     session_heads[ring] = head_list;
+    session_heads1[ring] = head_list1;
     @(negedge clk);
-    head_used[ring] = 0;
+    head_used[ring]  = 0;
+    head_used1[ring] = 0;
     if (clear) begin
       count_clear = 1'b1;
       @(negedge clk);
@@ -1825,6 +2281,106 @@ module tb_cmd;
              want_scored);
   endtask
 
+  // Status block of a batched job: the source in CODE bits 9:8 and one token
+  // count per sequence in GENERATED
+  task automatic expect_batched_status(input int slot, input completion_t done, input int code,
+                                       input int src, input int unsigned detail, input bit ring_err,
+                                       input int generated0, input int generated1,
+                                       input int ring = 0);
+    int unsigned a;
+    a = ring_base(ring) + 64 * slot;
+    if (done.code != code || done.detail != detail || done.ring_err != ring_err)
+      $fatal(
+          1,
+          "completion code %0d detail %h ring_err %0b, want %0d %h %0b",
+          done.code,
+          done.detail,
+          done.ring_err,
+          code,
+          detail,
+          ring_err
+      );
+    if (mem_word(
+            a + 48
+        ) != (32'(code) | (32'(src) << 8)) || mem_word(
+            a + 52
+        ) != (32'(generated0) | (32'(generated1) << 16)) || mem_word(
+            a + 56
+        ) != 0 || mem_word(
+            a + 60
+        ) != detail)
+      $fatal(
+          1,
+          "status block %h %h %h %h, want code %0d source %0d generated %0d and %0d",
+          mem_word(
+              a + 48
+          ),
+          mem_word(
+              a + 52
+          ),
+          mem_word(
+              a + 56
+          ),
+          mem_word(
+              a + 60
+          ),
+          code,
+          src,
+          generated0,
+          generated1
+      );
+    checks++;
+  endtask
+
+  // Tokens of both sequences in memory, and nothing written past them
+  task automatic expect_batched_tokens(input desc_t d, input int generated0, input int generated1);
+    desc_t one;
+    int keep[$];
+    expect_tokens(d, generated0);
+    keep = want_tokens;
+    one = d;
+    one.prompt = d.prompt1;
+    one.count = d.count1;
+    one.tokens = d.tokens1;
+    want_tokens = want_tokens1;
+    expect_tokens(one, generated1);
+    want_tokens = keep;
+  endtask
+
+  // A batched job that must end with OK, checked op by op
+  task automatic run_batched_good(input desc_t d, input int heads0[$], input int heads1[$],
+                                  input int ring = 0);
+    int tokens0[$];
+    int tokens1[$];
+    completion_t done;
+    int slot;
+    slot = tail[ring];
+    write_batched_tokens(d, tokens0, tokens1);
+    head_list  = heads0;
+    head_list1 = heads1;
+    want_batched_job(d, tokens0, tokens1);
+    post(d, ring);
+    wait_done(done, 4_000_000, ring);
+    expect_batched_status(slot, done, CODE_OK, 0, 0, 1'b0, want_generated, want_generated1, ring);
+    expect_ops(1'b1);
+    foreach (seen_session[i]) begin
+      if (seen_session[i] != ring) $fatal(1, "operation %0d issued for the other session", i);
+    end
+    if (leading_ok_seq(ring, 0) != want_generated || leading_ok_seq(ring, 1) != want_generated1)
+      $fatal(
+          1, "the bus answered %0d and %0d tokens", leading_ok_seq(ring, 0), leading_ok_seq(ring, 1)
+      );
+    expect_batched_tokens(d, want_generated, want_generated1);
+    expect_batched_rand(d, want_generated, want_generated1);
+    expect_window_order(d);
+    if (!job_checked) $fatal(1, "section addresses not checked");
+    if (block_reads[ring] != 1) $fatal(1, "%0d sequence block reads", block_reads[ring]);
+    $display(
+        "ring %0d batched job slot %0d mode %0d P %0d/%0d N %0d/%0d C %0d: %0d ops, %0d decodes, generated %0d and %0d",
+        ring, slot, d.mode, d.prompt, d.prompt1, d.count, d.count1, d.window, seen_main.size(),
+        want_decodes, want_generated, want_generated1);
+  endtask
+
   // A cached generation job, with the number of decode steps it must hold
   task automatic run_kv(input desc_t d, input int decodes);
     run_good(d, random_heads(d.count, d.vocab));
@@ -1832,7 +2388,10 @@ module tb_cmd;
       $fatal(1, "%0d cached decode steps in the expected job, want %0d", want_decodes, decodes);
   endtask
 
-  task automatic run_bad(input desc_t d, input string what, input int ring = 0);
+  // A bad descriptor: only its read, the sequence block read of a batched
+  // job with an aligned SEQ1 (reads = 2), and the status write
+  task automatic run_bad(input desc_t d, input string what, input int ring = 0,
+                         input int reads = 1);
     completion_t done;
     int slot;
     slot = tail[ring];
@@ -1840,7 +2399,7 @@ module tb_cmd;
     post(d, ring);
     wait_done(done, 10_000, ring);
     expect_status(slot, done, CODE_BAD_DESCRIPTOR, 0, 1'b0, 0, 0, 1'b1, ring);
-    if (seen_main.size() != 0 || seen_wld.size() != 0 || rd_reqs != 1 || wr_reqs != 1)
+    if (seen_main.size() != 0 || seen_wld.size() != 0 || rd_reqs != reads || wr_reqs != 1)
       $fatal(
           1,
           "%s: traffic beyond descriptor and status (%0d ops, %0d reads, %0d writes)",
@@ -1866,12 +2425,17 @@ module tb_cmd;
   op_t plan_ops[RINGS][$];
   int plan_bounds[RINGS][$];
   int plan_heads[RINGS][$];
+  int plan_heads1[RINGS][$];
   int plan_tokens[RINGS][$];
+  int plan_tokens1[RINGS][$];
   int plan_generated[RINGS];
+  int plan_generated1[RINGS];
   int plan_scored[RINGS];
   int plan_layer_at[RINGS][$];
   int plan_layer_row[RINGS][$];
   int plan_layer_count[RINGS][$];
+  int plan_layer_row1[RINGS][$];
+  int plan_layer_count1[RINGS][$];
   int plan_slot[RINGS];
   bit plan_switch[RINGS];
   desc_t plan_desc[RINGS];
@@ -1880,18 +2444,40 @@ module tb_cmd;
 
   task automatic plan_job(input int ring, input desc_t d, input int heads[$]);
     int tokens[$];
+    int none  [$];
     write_tokens(d, tokens);
     head_list = heads;
+    head_list1.delete();
     want_job(d, tokens);
+    plan_keep(ring, d, heads, none);
+  endtask
+
+  task automatic plan_batched(input int ring, input desc_t d, input int heads[$],
+                              input int heads1[$]);
+    int tokens [$];
+    int tokens1[$];
+    write_batched_tokens(d, tokens, tokens1);
+    head_list  = heads;
+    head_list1 = heads1;
+    want_batched_job(d, tokens, tokens1);
+    plan_keep(ring, d, heads, heads1);
+  endtask
+
+  task automatic plan_keep(input int ring, input desc_t d, input int heads[$], input int heads1[$]);
     plan_ops[ring] = want_main;
     plan_bounds[ring] = want_bounds;
     plan_heads[ring] = heads;
+    plan_heads1[ring] = heads1;
     plan_tokens[ring] = want_tokens;
+    plan_tokens1[ring] = want_tokens1;
     plan_generated[ring] = want_generated;
+    plan_generated1[ring] = want_generated1;
     plan_scored[ring] = want_scored;
     plan_layer_at[ring] = want_layer_at;
     plan_layer_row[ring] = want_layer_row;
     plan_layer_count[ring] = want_layer_count;
+    plan_layer_row1[ring] = want_layer_row1;
+    plan_layer_count1[ring] = want_layer_count1;
     plan_desc[ring] = d;
   endtask
 
@@ -1903,9 +2489,13 @@ module tb_cmd;
       write_desc(tail[r], plan_desc[r], r);
       cur[r] = plan_desc[r];
       session_heads[r] = plan_heads[r];
+      session_heads1[r] = plan_heads1[r];
     end
     @(negedge clk);
-    for (int r = 0; r < RINGS; r++) head_used[r] = 0;
+    for (int r = 0; r < RINGS; r++) begin
+      head_used[r]  = 0;
+      head_used1[r] = 0;
+    end
     count_clear = 1'b1;
     @(negedge clk);
     count_clear = 1'b0;
@@ -1943,6 +2533,8 @@ module tb_cmd;
     bit started[RINGS];
     int parked_row[RINGS];
     int parked_count[RINGS];
+    int parked_row1[RINGS];
+    int parked_count1[RINGS];
     int turn;
     int last;
     merged_ops.delete();
@@ -1956,6 +2548,7 @@ module tb_cmd;
       next_layer[r] = plan_switch[r] ? 0 : plan_layer_at[r].size();
       started[r] = 1'b0;
       parked_count[r] = 0;
+      parked_count1[r] = 0;
     end
     turn = 0;
     last = -1;
@@ -1968,7 +2561,9 @@ module tb_cmd;
           merged_session.push_back(r);
         end
         if (parked_count[r] != 0) merge_rows(OP_RESTORE, r, parked_row[r], parked_count[r]);
-        parked_count[r] = 0;
+        if (parked_count1[r] != 0) merge_rows(OP_RESTORE, r, parked_row1[r], parked_count1[r]);
+        parked_count[r]  = 0;
+        parked_count1[r] = 0;
       end
       forever begin
         int bound;
@@ -1984,9 +2579,12 @@ module tb_cmd;
         if (pos[r] >= stop[r]) break;
         if (pos[1-r] < stop[1-r]) begin
           if (layer) begin
-            parked_row[r]   = plan_layer_row[r][next_layer[r]];
+            parked_row[r] = plan_layer_row[r][next_layer[r]];
             parked_count[r] = plan_layer_count[r][next_layer[r]];
+            parked_row1[r] = plan_layer_row1[r][next_layer[r]];
+            parked_count1[r] = plan_layer_count1[r][next_layer[r]];
             merge_rows(OP_SAVE, r, parked_row[r], parked_count[r]);
+            if (parked_count1[r] != 0) merge_rows(OP_SAVE, r, parked_row1[r], parked_count1[r]);
             next_layer[r]++;
           end else begin
             next_step[r]++;
@@ -2071,6 +2669,41 @@ module tb_cmd;
       $fatal(1, "ring %0d: descriptor read at %h", ring, last_desc_addr[ring]);
   endtask
 
+  // Status, tokens of both sequences and random words of one ring's planned
+  // batched job that ends with OK
+  task automatic expect_batched_plan(input int ring, input completion_t done);
+    desc_t d;
+    int keep[$];
+    int keep1[$];
+    d = plan_desc[ring];
+    expect_batched_status(plan_slot[ring], done, CODE_OK, 0, 0, 1'b0, plan_generated[ring],
+                          plan_generated1[ring], ring);
+    keep = want_tokens;
+    keep1 = want_tokens1;
+    want_tokens = plan_tokens[ring];
+    want_tokens1 = plan_tokens1[ring];
+    expect_batched_tokens(d, plan_generated[ring], plan_generated1[ring]);
+    want_tokens  = keep;
+    want_tokens1 = keep1;
+    if (leading_ok_seq(
+            ring, 0
+        ) != plan_generated[ring] || leading_ok_seq(
+            ring, 1
+        ) != plan_generated1[ring])
+      $fatal(
+          1,
+          "ring %0d: the bus answered %0d and %0d tokens",
+          ring,
+          leading_ok_seq(
+              ring, 0
+          ),
+          leading_ok_seq(
+              ring, 1
+          )
+      );
+    expect_batched_rand(d, plan_generated[ring], plan_generated1[ring]);
+  endtask
+
   function automatic int_list_t random_heads(input int count, input int vocab);
     int_list_t heads;
     for (int i = 0; i < count; i++) heads.push_back($urandom_range(vocab - 1, 3));
@@ -2082,9 +2715,11 @@ module tb_cmd;
   initial begin
     desc_t d;
     int_list_t heads;
+    int_list_t heads1;
     completion_t done;
     int slot;
     int tokens[$];
+    int tokens1[$];
     longint abort_cycle;
     int waited;
     int rows_held;
@@ -2114,6 +2749,7 @@ module tb_cmd;
     aw_stall = 1'b0;
     rd_beat_gap = 0;
     flush_keeps_queued = 1'b0;
+    same_prompts = 1'b0;
     b_lat_min = 3;
     b_lat_max = MAX_LATENCY;
     tick(4);
@@ -2158,8 +2794,11 @@ module tb_cmd;
     begin
       desc_t b;
       b = base_desc;
-      b.mode = 3;
-      run_bad(b, "mode 3");
+      b.mode = 5;
+      run_bad(b, "mode 5");
+      b = base_desc;
+      b.mode = 255;
+      run_bad(b, "mode 255");
       b = base_desc;
       b.mode = 130;
       run_bad(b, "mode 130");
@@ -2853,6 +3492,313 @@ module tb_cmd;
       else what = "set after the take";
       $display("ring 1 %s: %0d ops in %0d turns", what, seen_main.size(), turns_seen());
     end
+
+
+    // Batched jobs. Sequence 0 stops first and sequence 1 runs on alone.
+    run_batched_good(make_batched(3, 16, 5, 3, 9, 5, 2, 2, 64, 100), random_heads(3, 100),
+                     random_heads(5, 100));
+
+    // Both prompts longer than C with odd window starts, sequence 1 stops
+    // first
+    run_batched_good(make_batched(3, 16, 21, 4, 19, 2, 1, 1, 16, 64), random_heads(4, 64),
+                     random_heads(2, 64));
+
+    // EOS of sequence 1 in its first step, then EOS of sequence 0
+    heads = random_heads(5, 64);
+    heads[2] = EOS_TOKEN;
+    heads1 = random_heads(4, 64);
+    heads1[0] = EOS_TOKEN;
+    run_batched_good(make_batched(3, 16, 5, 5, 7, 4, 1, 1, 16, 64), heads, heads1);
+
+    // Both sequences stop in the same step
+    run_batched_good(make_batched(3, 16, 5, 3, 8, 3, 1, 2, 32, 128), random_heads(3, 128),
+                     random_heads(3, 128));
+
+    // Sampled, one random word per live sequence and step
+    run_batched_good(make_batched(4, 16, 6, 4, 11, 6, 1, 2, 32, 128), random_heads(4, 128),
+                     random_heads(6, 128));
+
+    // C = 2 and T = 1
+    run_batched_good(make_batched(3, 2, 1, 4, 1, 3, 1, 1, 16, 64), random_heads(4, 64),
+                     random_heads(3, 64));
+
+    // C at half the capacity: blocks of two ranges in every phase, both
+    // sequences spilling in the prefill, then both decoding after fills, then
+    // sequence 1 alone
+    d = make_batched(3, C_CAP / 2, 50, 2, 60, 3, 1, 1, 16, 64);
+    d.kv_en = 1;
+    run_batched_good(d, random_heads(2, 64), random_heads(3, 64));
+    if (want_decodes != 3) $fatal(1, "%0d decode rows in the batched job, want 3", want_decodes);
+
+    // Cached decodes of sequence 0 beside prefills of sequence 1 whose window
+    // has slid, sampled, two layers
+    d = make_batched(4, 16, 3, 15, 14, 6, 2, 1, 16, 64);
+    d.kv_en = 1;
+    run_batched_good(d, random_heads(15, 64), random_heads(6, 64));
+
+    // Identical prompts in both sequences
+    same_prompts = 1'b1;
+    run_batched_good(make_batched(3, 16, 6, 3, 6, 3, 1, 1, 16, 64), random_heads(3, 64),
+                     random_heads(3, 64));
+    same_prompts = 1'b0;
+
+    // Batched descriptor checks. The sequence block is read whenever SEQ1 is
+    // aligned, before the checks are decided.
+    begin
+      desc_t b;
+      base_desc = make_batched(3, 16, 5, 3, 6, 2, 1, 1, 16, 64);
+      b = base_desc;
+      b.window = C_CAP / 2 + 2;
+      b.p_rope = C_CAP / 2 + 2;
+      run_bad(b, "batched C above half the capacity", 0, 2);
+      b = base_desc;
+      b.prompt1 = 0;
+      run_bad(b, "sequence 1 P 0", 0, 2);
+      b = base_desc;
+      b.count1 = 0;
+      run_bad(b, "sequence 1 N 0", 0, 2);
+      b = base_desc;
+      b.prompt1 = 65535;
+      b.count1 = 1;
+      run_bad(b, "sequence 1 P + N 65536", 0, 2);
+      b = base_desc;
+      b.mode = 4;
+      b.seq1 += 8;
+      run_bad(b, "SEQ1 alignment", 0, 1);
+      b = base_desc;
+      b.tokens1 += 8;
+      run_bad(b, "sequence 1 TOKENS alignment", 0, 2);
+      b = base_desc;
+      b.logits1 += 4;
+      run_bad(b, "sequence 1 LOGITS alignment", 0, 2);
+      b = base_desc;
+      b.kv1 += 2;
+      run_bad(b, "sequence 1 KV alignment", 0, 2);
+      b = base_desc;
+      b.random1 += 12;
+      run_bad(b, "sequence 1 RAND alignment", 0, 2);
+      b = base_desc;
+      b.prompt = 0;
+      run_bad(b, "batched sequence 0 P 0", 0, 2);
+    end
+    d = make_batched(4, 16, 65534, 1, 65534, 1, 1, 1, 16, 64);
+    d.window = 4;
+    d.p_rope = 4;
+    run_batched_good(d, random_heads(1, 64), random_heads(1, 64));
+    $display("batched descriptor checks done");
+
+    // Failed sequence block read: a fetch error with the slot address, and
+    // no job traffic
+    d = make_batched(3, 16, 5, 3, 6, 2, 1, 1, 16, 64);
+    slot = tail[0];
+    rd_err_lo = d.seq1 + 16;
+    rd_err_hi = d.seq1 + 20;
+    rd_err_code = CODE_AXI_DECERR;
+    want_main.delete();
+    post(d);
+    wait_done(done, 10_000);
+    expect_batched_status(slot, done, CODE_AXI_DECERR, 0, RING_BASE + 64 * slot, 1'b1, 0, 0);
+    if (seen_main.size() != 0 || rd_reqs != 2 || wr_reqs != 1 || block_reads[0] != 1)
+      $fatal(1, "traffic after a failed sequence block read");
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    $display("failed sequence block read");
+
+    // Bad tokens in sequence 1's window: the lowest index of that sequence,
+    // source 2
+    d = make_batched(3, 16, 5, 3, 21, 3, 1, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    put_token(d.tokens1 + 2 * 12, 70);
+    put_token(d.tokens1 + 2 * 9, 64);
+    put_token(d.tokens1 + 2 * 3, 99);
+    head_list  = random_heads(3, 64);
+    head_list1 = random_heads(3, 64);
+    want_batched_job(d, tokens, tokens1);
+    post(d);
+    wait_done(done, 100_000);
+    expect_batched_status(slot, done, CODE_BAD_TOKEN, 2, 9, 1'b0, 0, 0);
+    expect_ops(1'b0);
+    if (seen_main.size() != 1) $fatal(1, "operations after a bad token");
+
+    // Bad tokens in both windows: sequence 0's, read first
+    d = make_batched(3, 16, 7, 3, 5, 3, 1, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    put_token(d.tokens + 2 * 6, 64);
+    put_token(d.tokens1 + 2 * 1, 64);
+    want_batched_job(d, tokens, tokens1);
+    post(d);
+    wait_done(done, 100_000);
+    expect_batched_status(slot, done, CODE_BAD_TOKEN, 1, 6, 1'b0, 0, 0);
+    $display("bad tokens in batched windows");
+
+    // Read error on sequence 1's random word of step 1, after both words of
+    // step 0
+    d = make_batched(4, 16, 5, 3, 6, 3, 1, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    head_list  = random_heads(3, 64);
+    head_list1 = random_heads(3, 64);
+    want_batched_job(d, tokens, tokens1);
+    rd_err_lo   = d.random1 + 4;
+    rd_err_hi   = d.random1 + 8;
+    rd_err_code = CODE_AXI_SLVERR;
+    post(d);
+    wait_done(done, 200_000);
+    expect_batched_status(slot, done, CODE_AXI_SLVERR, 2, d.random1, 1'b0, 1, 1);
+    expect_ops(1'b0);
+    expect_batched_rand(d, 2, 2);
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+
+    // Read error on sequence 0's window
+    d = make_batched(3, 16, 40, 3, 6, 3, 1, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    want_batched_job(d, tokens, tokens1);
+    rd_err_lo = d.tokens + 2 * 30;
+    rd_err_hi = d.tokens + 2 * 31;
+    post(d);
+    wait_done(done, 100_000);
+    expect_batched_status(slot, done, CODE_AXI_SLVERR, 1, (d.tokens + 60) & ~32'hf, 1'b0, 0, 0);
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+
+    // Write error on sequence 1's first token: sequence 0's token of the same
+    // step is answered first and counts
+    d = make_batched(3, 16, 5, 3, 6, 3, 1, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    head_list  = random_heads(3, 64);
+    head_list1 = random_heads(3, 64);
+    want_batched_job(d, tokens, tokens1);
+    wr_err_lo   = d.tokens1 + 2 * 6;
+    wr_err_hi   = wr_err_lo + 2;
+    wr_err_code = CODE_AXI_DECERR;
+    post(d);
+    wait_done(done, 100_000);
+    expect_batched_status(slot, done, CODE_AXI_DECERR, 2, (d.tokens1 + 12) & ~32'hf, 1'b0, 1, 0);
+    expect_ops(1'b0);
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+
+    // Write error on a logits row of sequence 1 in step 1
+    d = make_batched(3, 16, 5, 3, 6, 3, 1, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    head_list  = random_heads(3, 64);
+    head_list1 = random_heads(3, 64);
+    want_batched_job(d, tokens, tokens1);
+    wr_err_lo   = d.logits1 + 4 * 64 + 32;
+    wr_err_hi   = wr_err_lo + 16;
+    wr_err_code = CODE_AXI_SLVERR;
+    post(d);
+    wait_done(done, 100_000);
+    expect_batched_status(slot, done, CODE_AXI_SLVERR, 2, d.logits1 + 4 * 64, 1'b0, leading_ok_seq(
+                          0, 0), leading_ok_seq(0, 1));
+    if (leading_ok_seq(0, 1) < 1) $fatal(1, "sequence 1's first token not counted");
+    expect_ops(1'b0);
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+    $display("bus errors of batched jobs");
+
+    // Loader fault in the second step: shared source
+    d = make_batched(3, 16, 6, 4, 8, 4, 2, 1, 16, 64);
+    slot = tail[0];
+    write_batched_tokens(d, tokens, tokens1);
+    head_list  = random_heads(4, 64);
+    head_list1 = random_heads(4, 64);
+    want_batched_job(d, tokens, tokens1);
+    wld_fault_at = wld_accepted + 40;
+    post(d);
+    wait_done(done, 200_000);
+    expect_batched_status(slot, done, CODE_BAD_TRIT, 0, 32'h0305_0011, 1'b0, leading_ok_seq(0, 0),
+                          leading_ok_seq(0, 1));
+    expect_ops(1'b0);
+    if (leading_ok_seq(0, 0) == 0 || leading_ok_seq(0, 1) == 0 || flushes != 1)
+      $fatal(
+          1,
+          "loader fault: %0d and %0d tokens, %0d flushes",
+          leading_ok_seq(
+              0, 0
+          ),
+          leading_ok_seq(
+              0, 1
+          ),
+          flushes
+      );
+    expect_batched_tokens(d, leading_ok_seq(0, 0), leading_ok_seq(0, 1));
+    wld_fault_at = -1;
+    $display("loader fault in a batched job");
+
+    // Aborts of batched jobs under traffic
+    for (int trial = 0; trial < 6; trial++) begin
+      d = make_batched(3 + trial % 2, 32, 40, 10, 25, 12, 2, 2, 64, 128);
+      d.kv_en = trial / 2 % 2;
+      slot = tail[0];
+      write_batched_tokens(d, tokens, tokens1);
+      head_list  = random_heads(10, 128);
+      head_list1 = random_heads(12, 128);
+      want_batched_job(d, tokens, tokens1);
+      post(d);
+      tick(200 + $urandom_range(8000, 0));
+      if (completions_pending(0) != 0) $fatal(1, "batched job ended before the abort");
+      abort_job(abort_cycle);
+      wait_done(done, ABORT_LIMIT);
+      if (done.cycle - abort_cycle > ABORT_LIMIT) $fatal(1, "abort took too long");
+      expect_batched_status(slot, done, CODE_ABORTED, 0, 0, 1'b0, leading_ok_seq(0, 0),
+                            leading_ok_seq(0, 1));
+      expect_ops(1'b0);
+      if (!dma_ctl.rd_idle || !dma_ctl.wr_idle) $fatal(1, "bus busy after an abort");
+      $display("batched abort after %0d ops, idle in %0d cycles", seen_main.size(),
+               done.cycle - abort_cycle);
+      @(negedge clk);
+      ring_enable[0] = 1'b1;
+    end
+    run_batched_good(make_batched(3, 16, 5, 2, 4, 2, 1, 1, 16, 64), random_heads(2, 64),
+                     random_heads(2, 64));
+
+    // A batched job on ring 1 that switches by layer, beside a job of ring 0:
+    // its layer boundaries save and restore the live rows of both sequences
+    @(negedge clk);
+    ring_enable[1] = 1'b1;
+    begin
+      desc_t second;
+      second = make_batched(4, 16, 5, 3, 7, 2, 2, 1, 16, 64, 1);
+      second.kv_en = 1;
+      second.save = 32'h0098_0008;
+      plan_job(0, make_desc(0, 16, 4, 4, 1, 1, 16, 64), random_heads(4, 64));
+      plan_batched(1, second, random_heads(3, 64), random_heads(2, 64));
+    end
+    @(negedge clk);
+    ring_layer_switch[1] = 1'b1;
+    post_both();
+    wait_done(done, 4_000_000, 0);
+    expect_plan(0, done, CODE_OK, plan_generated[0], plan_scored[0]);
+    wait_done(done, 4_000_000, 1);
+    expect_batched_plan(1, done);
+    merge_turns(1'b1, -1);
+    expect_merged();
+    if (flushes != 0) $fatal(1, "%0d flushes between two good jobs", flushes);
+    @(negedge clk);
+    ring_layer_switch[1] = 1'b0;
+    $display("batched ring 1 switching by layer: %0d ops in %0d turns", seen_main.size(),
+             turns_seen());
+
+    // Batched jobs on both rings, same tables
+    plan_batched(0, make_batched(3, 16, 5, 3, 9, 2, 1, 1, 16, 64), random_heads(3, 64),
+                 random_heads(2, 64));
+    plan_batched(1, make_batched(4, 16, 7, 2, 3, 4, 1, 1, 16, 64, 1), random_heads(2, 64),
+                 random_heads(4, 64));
+    post_both();
+    wait_done(done, 4_000_000, 0);
+    expect_batched_plan(0, done);
+    wait_done(done, 4_000_000, 1);
+    expect_batched_plan(1, done);
+    merge_turns(1'b0, -1);
+    expect_merged();
+    $display("batched jobs on both rings: %0d ops in %0d turns", seen_main.size(), turns_seen());
 
     if (checks == 0) $fatal(1, "no checks ran");
     $display("%0d checks", checks);
