@@ -25,9 +25,9 @@ bmc: abc bmc3
 cover: smtbmc --nopresat yices
 
 [script]
-top: read_slang --top abort_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G ABORT_LIMIT=20 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_sched.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv
-drain: read_slang --top abort_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G ABORT_LIMIT=19 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_sched.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv
-fetch: read_slang --top abort_formal -D ABORT_IN_FETCH -G READY_WAIT=1 -G RESP_WAIT=2 -G ABORT_LIMIT=40 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_sched.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv
+top: read_slang --top abort_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G ABORT_LIMIT=20 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_sched.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_rows.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv
+drain: read_slang --top abort_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G ABORT_LIMIT=19 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_sched.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_rows.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv
+fetch: read_slang --top abort_formal -D ABORT_IN_FETCH -G READY_WAIT=1 -G RESP_WAIT=2 -G ABORT_LIMIT=40 sn_pkg.sv sn_ring_if.sv sn_perf_if.sv sn_job_if.sv sn_dma_ctl_if.sv sn_op_if.sv sn_sink_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_cmd.sv sn_cmd_ring.sv sn_cmd_ring_arb.sv sn_cmd_sched.sv sn_cmd_fault.sv sn_cmd_shape.sv sn_cmd_job.sv sn_cmd_rows.sv sn_cmd_layer.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_unit.sv abort_slave.sv abort_formal.sv
 dma: read_slang --top abort_dma_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G DRAIN_LIMIT=14 sn_pkg.sv sn_perf_if.sv sn_dma_ctl_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_slave.sv abort_dma_formal.sv
 dma_cover: read_slang --top abort_dma_formal -G READY_WAIT=0 -G RESP_WAIT=0 -G DRAIN_LIMIT=14 sn_pkg.sv sn_perf_if.sv sn_dma_ctl_if.sv sn_dma_rd_if.sv sn_dma_wr_if.sv sn_fifo.sv sn_ram_tp.sv sn_dma.sv sn_dma_arb.sv sn_dma_rd.sv sn_dma_realign.sv sn_dma_wr.sv abort_slave.sv abort_dma_formal.sv
 top: prep -top abort_formal
@@ -60,6 +60,7 @@ rtl/cmd/sn_cmd_sched.sv
 rtl/cmd/sn_cmd_fault.sv
 rtl/cmd/sn_cmd_shape.sv
 rtl/cmd/sn_cmd_job.sv
+rtl/cmd/sn_cmd_rows.sv
 rtl/cmd/sn_cmd_layer.sv
 rtl/dma/sn_dma.sv
 rtl/dma/sn_dma_arb.sv

@@ -57,7 +57,9 @@ module cmd_spill_track
     input logic [PEND_W-1:0] pend_spill,
     input logic all_idle,
     input logic vector_idle,
-    input logic spill_idle
+    input logic spill_idle,
+    input logic batched,
+    input logic second
 );
 
   // Job shape within the descriptor's limits, static while the job runs
@@ -289,6 +291,10 @@ module cmd_spill_track
   a_spill_idle :
   assert property (@(posedge clk) !checking || spill_idle == (pend_spill == '0));
 
+  // Runs of one sequence: the harnesses start no batched run
+  a_one_seq :
+  assert property (@(posedge clk) !checking || (!batched && !second));
+
   // Phase of each state
   a_phase :
   assert property (@(posedge clk)
@@ -393,5 +399,7 @@ bind sn_cmd_layer cmd_spill_track u_cmd_spill_track (
     .pend_spill(pend_spill),
     .all_idle(all_idle),
     .vector_idle(vector_idle),
-    .spill_idle(spill_idle)
+    .spill_idle(spill_idle),
+    .batched(batched),
+    .second(second)
 );

@@ -8,7 +8,7 @@ module sched_cmd_formal
     parameter  int F_CAP      = 16,
     parameter  int P_ROPE_CAP = 4,
     parameter  int WAIT       = 1,
-    localparam int CTX_W      = LAYER_W + 2 * COUNT_W + 3,
+    localparam int CTX_W      = LAYER_W + 3 * COUNT_W + 8,
     localparam int AGE_W      = 6
 ) (
     input logic clk,
@@ -136,7 +136,7 @@ module sched_cmd_formal
     assume property (@(posedge clk) !(busy[r] && busy_q[r]) || ring_head[r] == head_q[r]);
   end
 
-  // Ring reads: one descriptor at a time, three beats each within WAIT cycles
+  // Ring reads: one at a time, a beat for every four words within WAIT cycles
   logic [1:0] desc_left;
   logic [1:0] desc_beat;
   logic desc_sel;
@@ -156,7 +156,7 @@ module sched_cmd_formal
       ring_rd_age <= '0;
     end else begin
       if (rd_ring.req_valid && rd_ring.req_ready) begin
-        desc_left <= 2'(DESC_BEATS);
+        desc_left <= 2'((rd_ring.req_words + 3) >> 2);
         desc_beat <= '0;
         desc_sel  <= u_cmd.bus_gnt[1];
       end else if (rd_ring.data_valid) begin

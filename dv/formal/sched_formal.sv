@@ -2,12 +2,13 @@
 module sched_formal
   import sn_pkg::*;
 #(
-    parameter  int WAIT       = 2,
-    parameter  int ROWS_MAX   = 4,
-    parameter  int TURN_LIMIT = 17,
-    localparam int CTX_W      = LAYER_W + 2 * COUNT_W + 3,
-    localparam int TAG_W      = ADDR_W + (LAYER_W + 1) + (HEAD_W + 1) + FDIM_W + VOCAB_W + COUNT_W,
-    localparam int AGE_W      = 6
+    parameter  int WAIT        = 2,
+    parameter  int ROWS_MAX    = 4,
+    parameter  int TURN_LIMIT  = 17,
+    localparam int CTX_W       = LAYER_W + 3 * COUNT_W + 8,
+    localparam int CTX_BATCHED = LAYER_W + 2 * COUNT_W + 3,
+    localparam int TAG_W       = ADDR_W + (LAYER_W + 1) + (HEAD_W + 1) + FDIM_W + VOCAB_W + COUNT_W,
+    localparam int AGE_W       = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -104,6 +105,7 @@ module sched_formal
       .resume_ctx(resume_ctx),
       .shape_start(shape_start),
       .shape_done(shape_done),
+      .window(COUNT_W'(ROWS_MAX)),
       .halt(halt),
       .flush(flush),
       .dma_rd_idle(dma_rd_idle),
@@ -201,9 +203,11 @@ module sched_formal
   assign job_bnd_req   = job_bnd_choice && active && !layer_run[run_sel];
   assign layer_bnd_req = layer_bnd_choice && active && layer_run[run_sel];
 
-  // Rows of a parked layer context within the window
+  // Rows of a parked layer context within the window. The hand-over limit
+  // below is that of a job of one sequence, so the contexts are of such jobs.
   assume property (@(posedge clk)
       (park_ctx[COUNT_W-1:0] != '0) && (park_ctx[COUNT_W-1:0] <= COUNT_W'(ROWS_MAX)));
+  assume property (@(posedge clk) !park_ctx[CTX_BATCHED]);
 
   // Job shape
   logic shape_busy;
@@ -442,6 +446,10 @@ module sched_formal
   assert property (@(posedge clk)
       !checking || !(u_sched.sw inside {4'd2, 4'd3, 4'd4, 4'd10, 4'd11}) ||
       u_sched.blk_left <= COUNT_W'(ROWS_MAX));
+  a_blocks_one_seq :
+  assert property (@(posedge clk)
+      !checking || !(u_sched.sw inside {4'd2, 4'd3, 4'd4, 4'd10, 4'd11}) ||
+      (!u_sched.blk_more && !u_sched.blk_seq));
   a_owed_state :
   assert property (@(posedge clk)
       !checking || owed == '0 || (owed[other] && !owed[run_sel] && sw_out) ||
@@ -459,6 +467,8 @@ module sched_formal
     assert property (@(posedge clk)
         !checking || !ctx_valid[r] ||
         (ctx_copy[r][COUNT_W-1:0] != '0 && ctx_copy[r][COUNT_W-1:0] <= COUNT_W'(ROWS_MAX)));
+    a_ctx_one_seq :
+    assert property (@(posedge clk) !checking || !ctx_valid[r] || !ctx_copy[r][CTX_BATCHED]);
     a_dropped :
     assert property (@(posedge clk) !checking || !dropped[r] || (fault[r] && !parked[r]));
     a_end_owner :

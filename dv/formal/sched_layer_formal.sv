@@ -3,7 +3,7 @@ module sched_layer_formal
   import sn_pkg::*;
 #(
     parameter  int FFN_ROWS = 64,
-    localparam int CTX_W    = LAYER_W + 2 * COUNT_W + 3
+    localparam int CTX_W    = LAYER_W + 3 * COUNT_W + 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -79,6 +79,14 @@ module sched_layer_formal
       .logit_addr(logit_addr),
       .rand_word(rand_word),
       .run_done(run_done),
+      .run_batched(1'b0),
+      .run_live(2'b01),
+      .run_decode1(1'b0),
+      .run_spill1(1'b0),
+      .run_rows1('0),
+      .window(COUNT_W'(C_MAX)),
+      .logit_addr1('0),
+      .rand_word1('0),
       .layer_switch(layer_switch),
       .bnd_req(bnd_req),
       .bnd_go(bnd_go),
@@ -88,10 +96,12 @@ module sched_layer_formal
       .resume_ctx(resume_ctx),
       .tok_rd(tok_rd),
       .tok_rd_row(tok_rd_row),
+      .tok_rd_seq(),
       .tok_rd_valid(tok_rd_valid),
       .tok_rd_token(tok_rd_token),
       .head_done(head_done),
       .head_token(head_token),
+      .head_token1(),
       .op(op),
       .wld_valid(wld_valid),
       .wld_ready(wld_ready),
@@ -109,6 +119,7 @@ module sched_layer_formal
       .head_ready(head_ready),
       .head_op_done(head_op_done),
       .head_data(head_data),
+      .head_data1('0),
       .spm_valid(spm_valid),
       .spm_ready(spm_ready),
       .spm_done(spm_done),
@@ -153,7 +164,7 @@ module sched_layer_formal
   logic [COUNT_W-1:0] ctx_rows;
   logic [COUNT_W-1:0] ctx_head_first;
 
-  assign ctx_final = resume_ctx[CTX_W-1];
+  assign ctx_final = resume_ctx[LAYER_W+2*COUNT_W+2];
   assign ctx_layer = resume_ctx[2*COUNT_W+:LAYER_W];
   assign ctx_head_first = resume_ctx[COUNT_W+:COUNT_W];
   assign ctx_rows = resume_ctx[COUNT_W-1:0];
@@ -162,6 +173,9 @@ module sched_layer_formal
       !resume_valid || (u_layer.state == S_IDLE && !run_valid && units_idle && !halt));
   assume property (@(posedge clk)
       !resume_valid || (ctx_rows != '0 && ctx_rows <= COUNT_W'(C_MAX) && ctx_head_first < ctx_rows));
+
+  // Contexts of jobs of one sequence, as the runs above
+  assume property (@(posedge clk) !resume_valid || !resume_ctx[LAYER_W+2*COUNT_W+3]);
   assume property (@(posedge clk)
       !resume_valid || (ctx_final ? ({1'b0, ctx_layer} == layers) :
                         (ctx_layer != '0 && {1'b0, ctx_layer} < layers)));

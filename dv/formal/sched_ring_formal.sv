@@ -76,6 +76,7 @@ module sched_ring_formal
   code_e fault_code[RINGS];
   logic [RINGS-1:0][31:0] fault_detail;
   logic [RINGS-1:0] fault_ring_err;
+  src_e fault_src[RINGS];
   logic [RINGS-1:0] start_req;
   logic [RINGS-1:0] release_units;
   logic [RINGS-1:0] job_start;
@@ -164,6 +165,7 @@ module sched_ring_formal
         .fault_code(fault_code[s]),
         .fault_detail(fault_detail[s]),
         .fault_ring_err(fault_ring_err[s]),
+        .fault_src(fault_src[s]),
         .mode(),
         .kv_en(),
         .layers(),
@@ -181,6 +183,13 @@ module sched_ring_formal
         .random(),
         .layer_switch(),
         .save_addr(),
+        .batched(),
+        .prompt1(),
+        .count1(),
+        .tokens1(),
+        .logits1(),
+        .kv1(),
+        .random1(),
         .start_req(start_req[s]),
         .start_gnt(start_gnt[s]),
         .own(own[s]),
@@ -188,6 +197,7 @@ module sched_ring_formal
         .job_start(job_start[s]),
         .job_done(job_done[s]),
         .generated(generated[s]),
+        .generated1('0),
         .scored(scored[s])
     );
 
@@ -211,14 +221,17 @@ module sched_ring_formal
         .dma_err(1'b0),
         .dma_err_code(CODE_NONE),
         .dma_err_addr('0),
+        .dma_err_src(SRC_SHARED),
         .token_err(token_err[s]),
         .token_err_index('0),
+        .token_err_seq(1'b0),
         .ring_abort(ring_abort[s]),
         .flush_hold(ring_open || wr_open[s]),
         .fault(fault[s]),
         .fault_code(fault_code[s]),
         .fault_detail(fault_detail[s]),
         .fault_ring_err(fault_ring_err[s]),
+        .fault_src(fault_src[s]),
         .flush(flush[s]),
         .flush_pending(flush_pending[s]),
         .code_open(code_open[s])
@@ -279,7 +292,7 @@ module sched_ring_formal
     assume property (@(posedge clk) !token_err[r] || own[r]);
   end
 
-  // Ring reads: three beats each within WAIT cycles
+  // Ring reads: a beat for every four words within WAIT cycles
   logic [1:0] desc_left;
   logic [AGE_W-1:0] rd_age;
 
@@ -294,7 +307,7 @@ module sched_ring_formal
       desc_left <= '0;
       rd_age <= '0;
     end else begin
-      if (rd_ring.req_valid && rd_ring.req_ready) desc_left <= 2'd3;
+      if (rd_ring.req_valid && rd_ring.req_ready) desc_left <= 2'((rd_ring.req_words + 3) >> 2);
       else if (rd_ring.data_valid) desc_left <= desc_left - 1'b1;
       if ((rd_ring.req_valid && !rd_ring.req_ready) || (desc_left != '0 && !rd_ring.data_valid)) begin
         rd_age <= rd_age + 1'b1;

@@ -3786,6 +3786,30 @@ module tb_cmd;
     $display("batched ring 1 switching by layer: %0d ops in %0d turns", seen_main.size(),
              turns_seen());
 
+    // The same with sequence 0 stopping after its first step, so the later
+    // layer boundaries save sequence 1's rows alone
+    begin
+      desc_t second;
+      second = make_batched(3, 16, 5, 1, 7, 3, 2, 1, 16, 64, 1);
+      second.kv_en = 1;
+      second.save = 32'h0098_0008;
+      plan_job(0, make_desc(1, 16, 6, 3, 1, 1, 16, 64), random_heads(3, 64));
+      plan_batched(1, second, random_heads(1, 64), random_heads(3, 64));
+    end
+    @(negedge clk);
+    ring_layer_switch[1] = 1'b1;
+    post_both();
+    wait_done(done, 4_000_000, 0);
+    expect_plan(0, done, CODE_OK, plan_generated[0], plan_scored[0]);
+    wait_done(done, 4_000_000, 1);
+    expect_batched_plan(1, done);
+    merge_turns(1'b1, -1);
+    expect_merged();
+    @(negedge clk);
+    ring_layer_switch[1] = 1'b0;
+    $display("batched ring 1 switching by layer, sequence 1 alone: %0d ops in %0d turns",
+             seen_main.size(), turns_seen());
+
     // Batched jobs on both rings, same tables
     plan_batched(0, make_batched(3, 16, 5, 3, 9, 2, 1, 1, 16, 64), random_heads(3, 64),
                  random_heads(2, 64));
