@@ -110,6 +110,9 @@ module sn_tmx #(
   logic [LAYER_W-1:0] op_layer;
   matrix_e op_matrix;
   logic [POS_W-1:0] op_row;
+  logic op_seq;
+  logic [BCOUNT_W-1:0] op_split;
+  logic [POS_W-1:0] op_row1;
   logic [BCOUNT_W-1:0] op_count;
   logic [SLOT_W-1:0] op_slot;
   creg_e op_codes;
@@ -126,6 +129,9 @@ module sn_tmx #(
       op_layer <= op.op.layer;
       op_matrix <= op.op.matrix;
       op_row <= op.op.row;
+      op_seq <= op.op.seq;
+      op_split <= op.op.split;
+      op_row1 <= op.op.row1;
       op_count <= op.op.count;
       op_slot <= op.op.slot;
       op_codes <= op.op.codes;
@@ -310,6 +316,9 @@ module sn_tmx #(
       .claim_valid(req_fire && first_req),
       .claim_acc(acc_sel),
       .claim_row(op_row),
+      .claim_seq(op_seq),
+      .claim_split(op_split),
+      .claim_row1(op_row1),
       .claim_slot(op_slot),
       .claim_count(op_count),
       .claim_matrix(op_matrix),

@@ -21,6 +21,9 @@ module sn_tmx_acc
     input logic claim_valid,
     input logic claim_acc,
     input logic [POS_W-1:0] claim_row,
+    input logic claim_seq,
+    input logic [BCOUNT_W-1:0] claim_split,
+    input logic [POS_W-1:0] claim_row1,
     input logic [SLOT_W-1:0] claim_slot,
     input logic [BCOUNT_W-1:0] claim_count,
     input matrix_e claim_matrix,
@@ -62,8 +65,13 @@ module sn_tmx_acc
 
   acc_state_e [1:0] state;
 
-  // Panel descriptions
+  // Panel descriptions. The second slot range is kept as the X row that
+  // block row 0 would have in it, so a drained row takes one add in either
+  // range. A single range gets a split past the last block row.
   logic [1:0][POS_W-1:0] panel_row;
+  logic [1:0] panel_seq;
+  logic [1:0][BCOUNT_W-1:0] panel_split;
+  logic [1:0][POS_W-1:0] panel_row1_base;
   logic [1:0][SLOT_W-1:0] panel_slot;
   logic [1:0][BCOUNT_W-1:0] panel_count;
   matrix_e [1:0] panel_matrix;
@@ -76,6 +84,9 @@ module sn_tmx_acc
     for (int a = 0; a < 2; a++) begin
       if (claim_valid && claim_acc == 1'(a)) begin
         panel_row[a] <= claim_row;
+        panel_seq[a] <= claim_seq;
+        panel_split[a] <= (claim_split == '0) ? BCOUNT_W'(TILE_ROWS) : claim_split;
+        panel_row1_base[a] <= claim_row1 - POS_W'(claim_split);
         panel_slot[a] <= claim_slot;
         panel_count[a] <= claim_count;
         panel_matrix[a] <= claim_matrix;
@@ -255,6 +266,7 @@ module sn_tmx_acc
   logic [TILE_ROWS-1:0][DOT_W-1:0] row_sum;
   logic [AMAX_W-1:0] row_amax;
   logic [POS_W-1:0] row_row;
+  logic row_seq;
   logic [SLOT_W-1:0] row_slot;
   matrix_e row_matrix;
   logic [LAYER_W-1:0] row_layer;
@@ -266,10 +278,12 @@ module sn_tmx_acc
   logic push;
   logic push_end;
   logic queue_ready;
+  logic second_range;
 
   assign push = row_valid && queue_ready;
   assign push_end = push && (beat == row_beats);
   assign cap = rd_pend && (!row_valid || push_end);
+  assign second_range = (BCOUNT_W'(drain_row) >= panel_split[drain_sel]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -291,7 +305,9 @@ module sn_tmx_acc
     if (cap) begin
       row_sum <= (TILE_ROWS * DOT_W)'(ram_rdata[drain_sel][drain_row[0]][ROW_W-1:0]);
       row_amax <= amax_rdata[drain_sel];
-      row_row <= panel_row[drain_sel] + POS_W'(drain_row);
+      row_row <= (second_range ? panel_row1_base[drain_sel] : panel_row[drain_sel]) +
+          POS_W'(drain_row);
+      row_seq <= second_range || panel_seq[drain_sel];
       row_slot <= panel_slot[drain_sel] + SLOT_W'(drain_row);
       row_matrix <= panel_matrix[drain_sel];
       row_layer <= panel_layer[drain_sel];
@@ -326,7 +342,7 @@ module sn_tmx_acc
   assign queue_in = '{
           value: value,
           tags: '{
-              seq: 1'b0,
+              seq: row_seq,
               row: row_row,
               slot: row_slot,
               col: row_out_base + FDIM_W'({group, 3'd0}),

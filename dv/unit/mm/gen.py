@@ -131,9 +131,17 @@ def signed_matrix(trits):
     return np.where(trits == 1, 1, np.where(trits == 2, -1, 0))
 
 
-def matmul_beats(img, codes, layer, matrix, row, count, slot, region):
-    """Epilogue beats of one matmul in drain order."""
+def matmul_beats(img, codes, layer, matrix, row, count, slot, region, seq=0, split=0, row1=0):
+    """Epilogue beats of one matmul in drain order. With a split, block rows
+    from split on are X rows row1 onward of sequence 1."""
     d, f = img.d, img.f
+
+    def x_row(i):
+        return row + i if split == 0 or i < split else row1 + i - split
+
+    def seq_of(i):
+        return seq if split == 0 or i < split else 1
+
     width = f if matrix == DOWN else d
     vec = np.array([c[:width] for c in codes.codes[region][slot:slot + count]], dtype=np.int64)
     amax = codes.amax[region]
@@ -149,7 +157,8 @@ def matmul_beats(img, codes, layer, matrix, row, count, slot, region):
                     for sums, tag in ((gate, GATE), (up, UP)):
                         vals = [int(v) for v in sums[i, first + 8 * g:first + 8 * g + 8]]
                         last = p == len(starts) - 1 and i == count - 1 and g == rows // 8 - 1 and tag == UP
-                        beats.append((vals, row + i, slot + i, first + 8 * g, tag, layer, amax[slot + i], last))
+                        beats.append((vals, x_row(i), slot + i, first + 8 * g, tag, layer, amax[slot + i],
+                                      last, seq_of(i)))
     else:
         sums = vec @ signed_matrix(img.trits[layer][matrix]).T
         starts = list(range(0, d, 64))
@@ -159,7 +168,8 @@ def matmul_beats(img, codes, layer, matrix, row, count, slot, region):
                 for g in range(rows // 8):
                     vals = [int(v) for v in sums[i, first + 8 * g:first + 8 * g + 8]]
                     last = p == len(starts) - 1 and i == count - 1 and g == rows // 8 - 1
-                    beats.append((vals, row + i, slot + i, first + 8 * g, matrix, layer, amax[slot + i], last))
+                    beats.append((vals, x_row(i), slot + i, first + 8 * g, matrix, layer, amax[slot + i],
+                                  last, seq_of(i)))
     return beats
 
 
@@ -211,6 +221,22 @@ def main():
             ("mm", 0, K, 64), ("mm", 0, V, 64), ("mm", 0, Q, 32), ("mm", 0, O, 32),
             ("mm", 0, GATE, 64), ("mm", 0, DOWN, 64),
         ]),
+        # Batched job at C = 128: blocks of two slot ranges with splits of 1,
+        # count - 1 and in between, and single ranges of either sequence
+        dict(d=128, f=336, layers=2, p_rope=32, latency=2, stall=30, bad=None, c=128, ops=[
+            ("mm2", 0, Q, 32, 1), ("mm2", 1, K, 64, 63), ("mm2", 0, V, 64, 20),
+            ("mm2", 1, O, 32, 31), ("mm1", 0, Q, 5, 1), ("mm2", 0, GATE, 64, 32),
+            ("mm2", 1, DOWN, 9, 4), ("mm1", 1, K, 1, 0), ("mm2", 1, GATE, 2, 1),
+            ("mm1", 0, DOWN, 3, 1), ("mm2", 0, V, 2, 1), ("mm2", 1, Q, 64, 1),
+        ]),
+        # Batched job at C = 2: both sequences of a prefill, a decode of each
+        # and a prefill of one row beside a prefill of two
+        dict(d=64, f=96, layers=1, p_rope=8, latency=1, stall=20, bad=None, c=2, ops=[
+            ("mmx", 0, Q, 4, 0, 2, 0, 2, 0), ("mmx", 0, K, 2, 0, 1, 1, 3, 5),
+            ("mmx", 0, GATE, 3, 0, 1, 0, 2, 1), ("mmx", 0, DOWN, 4, 0, 2, 0, 2, 60),
+            ("mmx", 0, O, 1, 1, 0, 3, 0, 7), ("mmx", 0, V, 3, 0, 2, 0, 3, 0),
+            ("mmx", 0, GATE, 2, 1, 0, 2, 0, 62),
+        ]),
     ]
 
     mem = bytearray(b"\xff" * 0x1000)
@@ -227,29 +253,44 @@ def main():
         spans += img.ranges()
         codes = Codes([g["d"], g["f"]])
         codes.write(os.path.join(out_dir, f"codes{gi}.hex"), os.path.join(out_dir, f"amax{gi}.hex"))
-        script.append("G %d %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
+        c = g.get("c", 0)
+        script.append("G %d %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
             gi, g["d"], g["f"], g["layers"], g["p_rope"], base + img.o_t, img.layer_bytes,
             base + img.o_a, base + img.o_n, base + img.o_c, base + img.o_s, base + img.o_x,
-            base + img.o_y, g["latency"], g["stall"]))
+            base + img.o_y, g["latency"], g["stall"], c if c else 256, int(c != 0)))
         for op in g["ops"]:
             if op[0] == "tbl":
                 _, kind, norm_sel, wsel = op
                 writes = table_writes(img, kind, norm_sel, wsel)
-                script.append("O %x 0 0 0 1 0 0 %x %x 0 %x" % (kind, norm_sel, wsel, len(writes)))
+                script.append("O %x 0 0 0 1 0 0 %x %x 0 %x 0 0 0" % (kind, norm_sel, wsel, len(writes)))
                 tbl += writes
                 continue
-            _, layer, matrix, count = op
-            row = rng.randrange(0, 256 - count + 1)
-            slot = rng.randrange(0, SLOTS - count + 1)
+            layer, matrix, count = op[1:4]
+            seq, split, row1 = 0, 0, 0
+            if op[0] == "mm2":
+                split = op[4]
+                row = rng.randrange(0, c - split + 1)
+                row1 = rng.randrange(c, 2 * c - (count - split) + 1)
+                slot = rng.randrange(0, SLOTS - count + 1)
+            elif op[0] == "mm1":
+                seq = op[4]
+                row = rng.randrange(seq * c, seq * c + c - count + 1)
+                slot = rng.randrange(0, SLOTS - count + 1)
+            elif op[0] == "mmx":
+                seq, split, row, row1, slot = op[4:]
+            else:
+                row = rng.randrange(0, 256 - count + 1)
+                slot = rng.randrange(0, SLOTS - count + 1)
             region = 1 if matrix == DOWN else 0
             if op[0] == "fault":
                 script.append("W")
-                script.append("O %x %x %x %x %x %x %x 0 0 0 0" % (OP_MATMUL, layer, matrix, row, count, slot, region))
+                script.append("O %x %x %x %x %x %x %x 0 0 0 0 0 0 0" % (OP_MATMUL, layer, matrix, row, count, slot, region))
                 bl, bm, br, _ = g["bad"]
                 script.append("X %x %x" % (CODE_BAD_TRIT, bl << 24 | bm << 16 | br))
                 continue
-            beats = matmul_beats(img, codes, layer, matrix, row, count, slot, region)
-            script.append("O %x %x %x %x %x %x %x 0 0 %x 0" % (OP_MATMUL, layer, matrix, row, count, slot, region, len(beats)))
+            beats = matmul_beats(img, codes, layer, matrix, row, count, slot, region, seq, split, row1)
+            script.append("O %x %x %x %x %x %x %x 0 0 %x 0 %x %x %x" % (
+                OP_MATMUL, layer, matrix, row, count, slot, region, len(beats), seq, split, row1))
             epi += beats
         script.append("W")
     script.append("Q")
@@ -264,9 +305,9 @@ def main():
     with open(os.path.join(out_dir, "script.txt"), "w") as fh:
         fh.write("\n".join(script) + "\n")
     with open(os.path.join(out_dir, "epi.hex"), "w") as fh:
-        for vals, row, slot, col, matrix, layer, amax, last in epi:
+        for vals, row, slot, col, matrix, layer, amax, last, seq in epi:
             lanes = "".join(f"{v & 0xFFFFF:05x}" for v in reversed(vals))
-            fh.write(f"{lanes} {row:x} {slot:x} {col:x} {matrix:x} {layer:x} {amax:x} {int(last)}\n")
+            fh.write(f"{lanes} {row:x} {slot:x} {col:x} {matrix:x} {layer:x} {amax:x} {int(last)} {seq:x}\n")
     with open(os.path.join(out_dir, "tbl.hex"), "w") as fh:
         for tid, index, data in tbl:
             fh.write(f"{tid:x} {index:x} {data:08x}\n")

@@ -4,7 +4,7 @@ module tb_mm;
 
   localparam int MEM_WORDS = 1 << 19;
   localparam int MAX_RANGES = 256;
-  localparam int MAX_EPI = 1 << 16;
+  localparam int MAX_EPI = 1 << 17;
   localparam int MAX_TBL = 1 << 14;
   localparam int CODE_LINES = 2 * 64 * 43;
 
@@ -180,13 +180,15 @@ module tb_mm;
 
   // Epilogue checker with random stalls
   logic [159:0] exp_value[MAX_EPI];
-  logic [31:0] exp_tags[MAX_EPI][7];
+  logic [31:0] exp_tags[MAX_EPI][8];
   int epi_seen;
+  int seq1_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       epi.ready <= 1'b0;
       epi_seen  <= 0;
+      seq1_seen <= 0;
     end else begin
       if (epi.valid && epi.ready && !discard_epi) begin
         int n;
@@ -197,16 +199,18 @@ module tb_mm;
         if (epi.beat.value !== exp_value[n] || 32'(tags.row) !== exp_tags[n][0] ||
             32'(tags.slot) !== exp_tags[n][1] || 32'(tags.col) !== exp_tags[n][2] ||
             32'(tags.matrix) !== exp_tags[n][3] || 32'(tags.layer) !== exp_tags[n][4] ||
-            32'(tags.amax) !== exp_tags[n][5] || 32'(tags.last) !== exp_tags[n][6]) begin
-          $display("beat %0d: got %h row %h slot %h col %h mat %h layer %h amax %h last %b", n,
-                   epi.beat.value, tags.row, tags.slot, tags.col, tags.matrix, tags.layer,
-                   tags.amax, tags.last);
-          $display("beat %0d: exp %h row %h slot %h col %h mat %h layer %h amax %h last %h", n,
-                   exp_value[n], exp_tags[n][0], exp_tags[n][1], exp_tags[n][2], exp_tags[n][3],
-                   exp_tags[n][4], exp_tags[n][5], exp_tags[n][6]);
+            32'(tags.amax) !== exp_tags[n][5] || 32'(tags.last) !== exp_tags[n][6] ||
+            32'(tags.seq) !== exp_tags[n][7]) begin
+          $display("beat %0d: got %h row %h seq %h slot %h col %h mat %h layer %h amax %h last %b",
+                   n, epi.beat.value, tags.row, tags.seq, tags.slot, tags.col, tags.matrix,
+                   tags.layer, tags.amax, tags.last);
+          $display("beat %0d: exp %h row %h seq %h slot %h col %h mat %h layer %h amax %h last %h",
+                   n, exp_value[n], exp_tags[n][0], exp_tags[n][7], exp_tags[n][1], exp_tags[n][2],
+                   exp_tags[n][3], exp_tags[n][4], exp_tags[n][5], exp_tags[n][6]);
           $fatal(1, "epilogue mismatch");
         end
         epi_seen <= n + 1;
+        if (tags.seq) seq1_seen <= seq1_seen + 1;
       end
       epi.ready <= (int'($urandom_range(0, 99)) >= stall_pct);
     end
@@ -392,6 +396,9 @@ module tb_mm;
     fd = $fopen({path, "/sizes.txt"}, "r");
     n  = $fscanf(fd, "%d %d %d %d", mem_words, range_count, epi_total, tbl_total);
     $fclose(fd);
+    if (epi_total > MAX_EPI || tbl_total > MAX_TBL || range_count > MAX_RANGES) begin
+      $fatal(1, "vectors larger than the testbench arrays");
+    end
     $readmemh({path, "/mem.hex"}, mem, 0, mem_words - 1);
     fd = $fopen({path, "/ranges.hex"}, "r");
     for (int i = 0; i < range_count; i++) begin
@@ -402,7 +409,7 @@ module tb_mm;
     for (int i = 0; i < epi_total; i++) begin
       n = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h",
           exp_value[i],
           exp_tags[i][0],
           exp_tags[i][1],
@@ -410,7 +417,8 @@ module tb_mm;
           exp_tags[i][3],
           exp_tags[i][4],
           exp_tags[i][5],
-          exp_tags[i][6]
+          exp_tags[i][6],
+          exp_tags[i][7]
       );
     end
     $fclose(fd);
@@ -440,11 +448,11 @@ module tb_mm;
       if (n != 1 || kind == "Q") break;
       if (kind == "G") begin
         int gi;
-        logic [31:0] f[14];
+        logic [31:0] f[16];
         longint start_bitlinear;
         n = $fscanf(
             sfd,
-            "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
             gi,
             f[0],
             f[1],
@@ -459,7 +467,9 @@ module tb_mm;
             f[10],
             f[11],
             f[12],
-            f[13]
+            f[13],
+            f[14],
+            f[15]
         );
         wait_idle();
         report_group();
@@ -476,6 +486,8 @@ module tb_mm;
         job.job.sin_base <= f[9];
         job.job.exp_base <= f[10];
         job.job.sig_base <= f[11];
+        job.job.c <= COUNT_W'(f[14]);
+        job.job.batched <= f[15][0];
         latency_mode = int'(f[12]);
         stall_pct = int'(f[13]);
         $readmemh($sformatf("%s/codes%0d.hex", path, gi), codes);
@@ -484,11 +496,11 @@ module tb_mm;
         group = gi;
         $display("group %0d: D=%0d F=%0d L=%0d at cycle %0d", gi, f[0], f[1], f[2], cycle);
       end else if (kind == "O") begin
-        logic [31:0] v[11];
+        logic [31:0] v[14];
         op_t o;
         n = $fscanf(
             sfd,
-            "%h %h %h %h %h %h %h %h %h %h %h",
+            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h",
             v[0],
             v[1],
             v[2],
@@ -499,7 +511,10 @@ module tb_mm;
             v[7],
             v[8],
             v[9],
-            v[10]
+            v[10],
+            v[11],
+            v[12],
+            v[13]
         );
         o = '0;
         o.kind = op_kind_e'(v[0]);
@@ -511,6 +526,9 @@ module tb_mm;
         o.codes = creg_e'(v[6][0]);
         o.norm_sel = NORM_SEL_W'(v[7]);
         o.wsel = v[8][0];
+        o.seq = v[11][0];
+        o.split = BCOUNT_W'(v[12]);
+        o.row1 = POS_W'(v[13]);
         epi_mark += int'(v[9]);
         tbl_mark += int'(v[10]);
         issue(o, o.kind == OP_MATMUL);
@@ -555,6 +573,8 @@ module tb_mm;
     $display("deferred line writes: %0d, cycles with both units empty: %0d", deferred_lines,
              empty_checks);
     if (deferred_lines == 0) $fatal(1, "deferred line writes not exercised");
+    $display("beats of sequence 1: %0d", seq1_seen);
+    if (seq1_seen == 0) $fatal(1, "no beat of sequence 1 checked");
     $display("checks %0d, beats %0d, table writes %0d, cycles %0d", checks, epi_seen, tbl_seen,
              cycle);
     if (checks > 0 && epi_seen == epi_total && tbl_seen == tbl_total) begin
