@@ -2,7 +2,8 @@
 // (x[i], x[i+16]), so beats 0 and 1 wait in a small buffer until their
 // partners (beats 2 and 3) are in, and keep a copy for when the partners
 // leave. The cos and sin tables hold eight entries per word, which is what
-// one beat needs. Other matrices pass through in order.
+// one beat needs. The angle is the row's position in its sequence, its X row
+// less C for sequence 1. Other matrices pass through in order.
 module sn_rope
   import sn_pkg::*;
 #(
@@ -73,8 +74,11 @@ module sn_rope
     sin_wdata[PER_WORD-1] = tbl.data[ROPE_W-1:0];
   end
 
-  // Input buffer
+  // Input buffer. Each beat's position is kept beside it, so the table
+  // address at issue needs no subtract.
   epi_beat_t buffer_mem[BUFFER];
+  logic [POS_W-1:0] buffer_pos[BUFFER];
+  logic [POS_W-1:0] in_pos;
   logic [BUF_AW-1:0] write_ptr;
   logic [BUF_AW-1:0] read_ptr;
   logic [BUF_AW:0] buffer_count;
@@ -96,9 +100,12 @@ module sn_rope
     end
   end
 
+  assign in_pos = epi_in.beat.tags.row - (epi_in.beat.tags.seq ? POS_W'(job.job.c) : '0);
+
   always_ff @(posedge clk) begin
     if (accept) begin
       buffer_mem[write_ptr] <= epi_in.beat;
+      buffer_pos[write_ptr] <= in_pos;
     end
   end
 
@@ -164,7 +171,7 @@ module sn_rope
   logic [PER_WORD-1:0][ROPE_W-1:0] sin_rdata;
   logic table_read;
 
-  assign read_addr  = TABLE_AW'({head.tags.row, head_word[0]});
+  assign read_addr  = TABLE_AW'({buffer_pos[read_ptr], head_word[0]});
   assign table_read = issue && head_rotated;
   assign cos_addr   = cos_we ? table_waddr : read_addr;
   assign sin_addr   = sin_we ? table_waddr : read_addr;

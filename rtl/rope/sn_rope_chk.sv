@@ -22,7 +22,14 @@ module sn_rope_chk #(
     input logic out_in_ready,
     input logic [OCC_W-1:0] out_count,
     input logic table_read,
-    input logic table_write
+    input logic table_write,
+    input logic [sn_pkg::COUNT_W-1:0] job_c,
+    input logic job_batched,
+    input logic in_seq,
+    input logic [sn_pkg::POS_W-1:0] in_row,
+    input logic head_seq,
+    input logic [sn_pkg::POS_W-1:0] head_row,
+    input logic [sn_pkg::POS_W-1:0] head_pos
 );
 
   a_in_held :
@@ -75,6 +82,27 @@ module sn_rope_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       (out_valid && out_rotated) |-> (out_word == out_expected));
 
+  // Rows of a batched job stay inside their own sequence, so every
+  // position is below C
+  a_in_seq_batched :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (in_valid && in_seq) |-> job_batched);
+
+  a_in_seq_rows :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (in_valid && job_batched) |->
+      ((in_seq ? job_c : '0) <= sn_pkg::COUNT_W'(in_row)) &&
+      (sn_pkg::COUNT_W'(in_row) < (in_seq ? 2 * job_c : job_c)));
+
+  // The table is read at the position of the beat at the head of the buffer
+  a_table_position :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      table_read |-> (head_pos == head_row - (head_seq ? sn_pkg::POS_W'(job_c) : '0)));
+
+  c_seq1_rotated :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      table_read && head_seq && (head_pos != head_row));
+
 endmodule
 
 bind sn_rope sn_rope_chk #(
@@ -100,5 +128,12 @@ bind sn_rope sn_rope_chk #(
     .out_in_ready(out_in_ready),
     .out_count(out_count),
     .table_read(table_read),
-    .table_write(cos_we || sin_we)
+    .table_write(cos_we || sin_we),
+    .job_c(job.job.c),
+    .job_batched(job.job.batched),
+    .in_seq(epi_in.beat.tags.seq),
+    .in_row(epi_in.beat.tags.row),
+    .head_seq(head.tags.seq),
+    .head_row(head.tags.row),
+    .head_pos(buffer_pos[read_ptr])
 );

@@ -52,6 +52,7 @@ module tb_rope;
   typedef struct {
     longint value[LANES];
     int row;
+    bit seq;
     int slot;
     int col;
     int matrix;
@@ -63,11 +64,13 @@ module tb_rope;
   beat_t expect_q[$];
   int rotated_beats;
   int passed_beats;
+  int seq1_rotated_beats;
 
   task automatic drive(beat_t beat);
     while ($urandom_range(99) < 12) @(negedge clk);
     for (int lane = 0; lane < LANES; lane++) epi_in.beat.value[lane] = ACT_W'(beat.value[lane]);
     epi_in.beat.tags.row = POS_W'(beat.row);
+    epi_in.beat.tags.seq = beat.seq;
     epi_in.beat.tags.slot = SLOT_W'(beat.slot);
     epi_in.beat.tags.col = FDIM_W'(beat.col);
     epi_in.beat.tags.matrix = matrix_e'(beat.matrix);
@@ -92,16 +95,35 @@ module tb_rope;
     endcase
   endfunction
 
+  // X row of a beat: any row outside a batched job, otherwise a row of
+  // either sequence, at position row - seq C
+  int c;
+  bit batched;
+
+  function automatic void pick_row(output int row, output bit seq);
+    if (!batched) begin
+      row = $urandom_range(255);
+      seq = 1'b0;
+    end else begin
+      seq = 1'($urandom_range(1));
+      row = int'(seq) * c + $urandom_range(c - 1);
+    end
+  endfunction
+
   task automatic send_head(bit last);
     beat_t beats[4];
     longint x[32];
     int row;
+    int position;
+    bit seq;
     int kind;
-    row  = $urandom_range(255);
+    pick_row(row, seq);
+    position = row - int'(seq) * c;
     kind = $urandom_range(3);
     for (int i = 0; i < 32; i++) x[i] = pick_value(kind);
     for (int word = 0; word < 4; word++) begin
       beats[word].row = row;
+      beats[word].seq = seq;
       beats[word].slot = $urandom_range(63);
       beats[word].col = 32 * $urandom_range(15) + 8 * word;
       beats[word].matrix = ($urandom_range(1) == 1) ? MAT_Q : MAT_K;
@@ -121,15 +143,15 @@ module tb_rope;
         int i;
         longint a;
         longint b;
-        longint c;
-        longint s;
+        longint co;
+        longint si;
         i = (8 * word + lane) % 16;
         a = x[i];
         b = x[i+16];
-        c = sext(longint'(cos_raw[16*row+i]), 17);
-        s = sext(longint'(sin_raw[16*row+i]), 17);
-        want.value[lane] = (word < 2) ? ref_s(ref_r(a * c - b * s, 32768)) :
-            ref_s(ref_r(b * c + a * s, 32768));
+        co = sext(longint'(cos_raw[16*position+i]), 17);
+        si = sext(longint'(sin_raw[16*position+i]), 17);
+        want.value[lane] = (word < 2) ? ref_s(ref_r(a * co - b * si, 32768)) :
+            ref_s(ref_r(b * co + a * si, 32768));
       end
       expect_q.push_back(want);
     end
@@ -138,7 +160,7 @@ module tb_rope;
 
   task automatic send_pass(bit last);
     beat_t beat;
-    beat.row = $urandom_range(255);
+    pick_row(beat.row, beat.seq);
     beat.slot = $urandom_range(63);
     beat.col = 8 * $urandom_range(171);
     beat.matrix = 2 + $urandom_range(4);
@@ -180,13 +202,14 @@ module tb_rope;
               want.value[lane]
           );
       end
-      if (int'(tags.row) != want.row || int'(tags.slot) != want.slot ||
+      if (int'(tags.row) != want.row || tags.seq != want.seq || int'(tags.slot) != want.slot ||
           int'(tags.col) != want.col || int'(tags.matrix) != want.matrix ||
           int'(tags.layer) != want.layer || longint'(tags.amax) != want.amax ||
           tags.last != want.last)
         $fatal(1, "tags differ at row %0d col %0d", want.row, want.col);
       if (want.matrix inside {MAT_Q, MAT_K}) rotated_beats++;
       else passed_beats++;
+      if (want.seq && (want.matrix inside {MAT_Q, MAT_K})) seq1_rotated_beats++;
       checks++;
     end
   end
@@ -214,6 +237,7 @@ module tb_rope;
   endtask
 
   string vectors;
+  int batch_c[3] = '{128, 2, 62};
 
   `include "sn_tb_seed.sv"
 
@@ -226,6 +250,8 @@ module tb_rope;
     rst_n = 1'b0;
     job.flush = 1'b0;
     job.job = '0;
+    c = 0;
+    batched = 1'b0;
     tbl.valid = 1'b0;
     epi_in.valid = 1'b0;
     repeat (4) @(negedge clk);
@@ -263,7 +289,22 @@ module tb_rope;
     for (int n = 0; n < 50; n++) send_head(n == 49);
     wait_drained();
 
-    $display("%0d rotated and %0d passed beats checked", rotated_beats, passed_beats);
+    // Batched jobs, C at its largest, at its smallest and at an odd size
+    foreach (batch_c[k]) begin
+      c = batch_c[k];
+      batched = 1'b1;
+      job.job.c = COUNT_W'(c);
+      job.job.batched = 1'b1;
+      for (int n = 0; n < 400; n++) begin
+        if (n % 7 == 3) send_pass(0);
+        else send_head(n == 399);
+      end
+      wait_drained();
+    end
+
+    $display("%0d rotated and %0d passed beats checked, %0d rotated beats of sequence 1",
+             rotated_beats, passed_beats, seq1_rotated_beats);
+    if (seq1_rotated_beats == 0) $fatal(1, "no rotated beat of sequence 1");
     if (checks > 0) $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
