@@ -1,4 +1,5 @@
-// Attention of one query row over positions 0 to row, four heads at a time.
+// Attention of one query row over positions 0 to its own, four heads at a
+// time. A query of sequence 1 reads its K and V from bank slot C on.
 // For each head group we load Q from the A buffer, stream K lines once to
 // build the scores and their maxima, then stream V lines once with the EXP
 // weights to build numerators and denominators. The divider normalizes each
@@ -51,6 +52,7 @@ module sn_att #(
 
   // Operation
   logic [POS_W-1:0] last_pos;
+  logic [POS_W-1:0] slot_base;
   logic [SLOT_W-1:0] slot;
   logic [HEAD_W:0] heads;
   logic [GROUP_W-1:0] group;
@@ -66,7 +68,8 @@ module sn_att #(
 
   always_ff @(posedge clk) begin
     if (start) begin
-      last_pos <= op.op.row;
+      slot_base <= op.op.seq ? POS_W'(job.job.c) : '0;
+      last_pos <= op.op.row - (op.op.seq ? POS_W'(job.job.c) : '0);
       slot <= op.op.slot;
       heads <= job.job.heads;
       last_group <= GROUP_W'((job.job.heads - 1'b1) >> 2);
@@ -120,6 +123,7 @@ module sn_att #(
 
   // K and V line requests
   logic [LINE_COUNT_W-1:0] kv_issued;
+  logic [POS_W-1:0] kv_slot;
   logic [LINE_COUNT_W-1:0] positions;
   logic kv_allowed;
   logic kv_fire;
@@ -130,7 +134,7 @@ module sn_att #(
   assign kv_rd.req_valid = ((state == ST_KEYS) || values_pass) && (kv_issued != positions) &&
       kv_allowed;
   assign kv_rd.req_is_v = values_pass;
-  assign kv_rd.req_pos = POS_W'(kv_issued);
+  assign kv_rd.req_pos = kv_slot;
   assign kv_rd.req_group = group;
   assign kv_fire = kv_rd.req_valid && kv_rd.req_ready;
 
@@ -368,6 +372,7 @@ module sn_att #(
       state <= ST_IDLE;
       group <= '0;
       kv_issued <= '0;
+      kv_slot <= '0;
       scores_written <= '0;
       scores_read <= '0;
       lines_done <= '0;
@@ -377,6 +382,7 @@ module sn_att #(
       op.done <= 1'b0;
       if (kv_fire) begin
         kv_issued <= kv_issued + 1'b1;
+        kv_slot   <= kv_slot + 1'b1;
       end
       if (score_valid[0]) begin
         scores_written <= scores_written + 1'b1;
@@ -406,6 +412,7 @@ module sn_att #(
           if (!load_busy || load_done) begin
             state <= ST_KEYS;
             kv_issued <= '0;
+            kv_slot <= slot_base;
             scores_written <= '0;
           end
         end
@@ -421,6 +428,7 @@ module sn_att #(
           if (!send_busy) begin
             state <= ST_VALUES;
             kv_issued <= '0;
+            kv_slot <= slot_base;
             scores_read <= '0;
             lines_done <= '0;
           end

@@ -1,4 +1,5 @@
-// Assertions for sn_att: lockstep heads, weight queue flow, divider handshake
+// Assertions for sn_att: bank slots read, lockstep heads, weight queue flow,
+// divider handshake
 module sn_att_chk #(
     parameter int C_CAP = sn_pkg::C_MAX,
     localparam int HEADS = sn_pkg::ATT_HEADS,
@@ -28,8 +29,48 @@ module sn_att_chk #(
     input logic [HEADS-1:0] exp_last,
     input logic [HEADS-1:0] exp_beyond,
     input logic [HEADS-1:0] dequant_valid,
-    input logic signed [QUO_W-1:0] quotient[HEADS][HEAD_DIM]
+    input logic signed [QUO_W-1:0] quotient[HEADS][HEAD_DIM],
+    input logic attend_take,
+    input logic attend_seq,
+    input logic [sn_pkg::POS_W-1:0] attend_row,
+    input logic [sn_pkg::COUNT_W-1:0] job_c,
+    input logic kv_valid,
+    input logic [sn_pkg::POS_W-1:0] kv_slot
 );
+
+  // Bank slots of the query's own sequence, up to the query row
+  logic query_seq;
+  logic [sn_pkg::POS_W-1:0] query_row;
+  logic [sn_pkg::COUNT_W-1:0] seq_first;
+  logic [sn_pkg::COUNT_W-1:0] seq_end;
+
+  always_ff @(posedge clk) begin
+    if (attend_take) begin
+      query_seq <= attend_seq;
+      query_row <= attend_row;
+    end
+  end
+
+  assign seq_first = query_seq ? job_c : '0;
+  assign seq_end   = query_seq ? sn_pkg::COUNT_W'(2 * job_c) : job_c;
+
+  a_query_in_seq :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      attend_take |->
+      ((attend_seq ? job_c : '0) <= sn_pkg::COUNT_W'(attend_row)) &&
+      (sn_pkg::COUNT_W'(attend_row) < (attend_seq ? 2 * job_c : job_c)));
+
+  a_kv_in_seq :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      kv_valid |-> (seq_first <= sn_pkg::COUNT_W'(kv_slot)) &&
+      (sn_pkg::COUNT_W'(kv_slot) < seq_end));
+
+  a_kv_causal :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) kv_valid |-> (kv_slot <= query_row));
+
+  c_seq1_first :
+  cover property (@(posedge clk) disable iff (!rst_n || flush)
+      attend_take && attend_seq && (sn_pkg::COUNT_W'(attend_row) == job_c));
 
   // The four head pipelines run in lockstep
   a_scores_aligned :
@@ -127,6 +168,12 @@ bind sn_att sn_att_chk #(
         g_head[3].u_head.quotient
     }
     ),
+    .attend_take(start),
+    .attend_seq(op.op.seq),
+    .attend_row(op.op.row),
+    .job_c(job.job.c),
+    .kv_valid(kv_rd.req_valid),
+    .kv_slot(kv_rd.req_pos),
     .*
 );
 

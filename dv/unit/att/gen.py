@@ -48,30 +48,33 @@ def score_of(q, codes, amax):
 
 
 def attend(case):
+    """The query at position last of sequence seq attends over that
+    sequence's positions 0 to last, bank slots seq C onward."""
     heads, last = case["heads"], case["last"]
+    base = case["seq"] * case["c"]
+    slots = range(base, base + last + 1)
     out = []
     for h in range(heads):
         dims = range(h * HEAD_DIM, (h + 1) * HEAD_DIM)
         q = [case["q"][i] for i in dims]
-        scores = [
-            score_of(q, [case["kc"][p][i] for i in dims], case["km"][p][h]) for p in range(last + 1)
-        ]
+        scores = [score_of(q, [case["kc"][s][i] for i in dims], case["km"][s][h]) for s in slots]
         top = max(scores)
         num = [0] * HEAD_DIM
         den = 0
-        for p in range(last + 1):
-            j = rnd(top - scores[p], 64)
+        for n, s in enumerate(slots):
+            j = rnd(top - scores[n], 64)
             w = 0 if j > 1024 else EXP[j]
             den += w
             for k, i in enumerate(dims):
-                num[k] += w * sat(rnd(case["vc"][p][i] * case["vm"][p][h], 127))
+                num[k] += w * sat(rnd(case["vc"][s][i] * case["vm"][s][h], 127))
         out.extend(sat(rnd(a, den)) for a in num)
     return out
 
 
 def random_case(rng, heads, last, slot, clamp=False, backpressure=True):
     d = HEAD_DIM * H_CAP
-    case = {"heads": heads, "last": last, "slot": slot, "backpressure": backpressure}
+    case = {"heads": heads, "last": last, "slot": slot, "backpressure": backpressure,
+            "seq": 0, "c": C_CAP, "batched": False, "twin": -1}
     case["q"] = [rng.randint(-40000, 40000) for _ in range(d)]
     # Each head gets its own range of maxima
     scale = [rng.choice([300, 4000, 60000, AMAX_MAX]) for _ in range(H_CAP)]
@@ -137,17 +140,53 @@ def edge_case(rng, slot):
     return case
 
 
+def junk_slot(rng):
+    """Bank content that would move every result if it were read."""
+    d = HEAD_DIM * H_CAP
+    return ([rng.choice([127, -127]) for _ in range(d)], [AMAX_MAX] * H_CAP)
+
+
+def batched_case(rng, source, seq, c, twin=-1, slot=None, backpressure=None):
+    """A query of a batched job at the same position and with the same Q, K
+    and V as source, its K and V moved to the bank slots of sequence seq.
+    Every other slot of both sequences holds junk."""
+    case = dict(source)
+    case.update(seq=seq, c=c, batched=True, twin=twin)
+    if slot is not None:
+        case["slot"] = slot
+    if backpressure is not None:
+        case["backpressure"] = backpressure
+    base = seq * c
+    assert case["last"] < c
+    for name in ("kc", "vc", "km", "vm"):
+        case[name] = []
+    for s in range(2 * c):
+        k_codes, k_max = junk_slot(rng)
+        v_codes, v_max = junk_slot(rng)
+        if base <= s <= base + case["last"]:
+            p = s - base
+            k_codes, k_max = source["kc"][p], source["km"][p]
+            v_codes, v_max = source["vc"][p], source["vm"][p]
+        case["kc"].append(k_codes)
+        case["km"].append(k_max)
+        case["vc"].append(v_codes)
+        case["vm"].append(v_max)
+    return case
+
+
 def write_case(f, case):
     d = HEAD_DIM * H_CAP
-    positions = case["last"] + 1
-    f.write(f"{case['heads']} {case['last']} {case['slot']} {int(case['backpressure'])}\n")
+    slots = len(case["kc"])
+    row = case["seq"] * case["c"] + case["last"]
+    f.write(f"{case['heads']} {row} {case['slot']} {int(case['backpressure'])} {case['seq']} "
+            f"{case['c']} {int(case['batched'])} {slots} {case['twin']}\n")
     f.write(" ".join(str(v) for v in case["q"]) + "\n")
     for name in ("kc", "vc"):
-        for p in range(positions):
-            f.write(" ".join(str(v) for v in case[name][p]) + "\n")
+        for s in range(slots):
+            f.write(" ".join(str(v) for v in case[name][s]) + "\n")
     for name in ("km", "vm"):
-        for p in range(positions):
-            f.write(" ".join(str(v) for v in case[name][p]) + "\n")
+        for s in range(slots):
+            f.write(" ".join(str(v) for v in case[name][s]) + "\n")
     out = attend(case)
     f.write(" ".join(str(v) for v in out) + "\n")
     assert len(case["q"]) == d
@@ -169,6 +208,29 @@ def main():
         random_case(rng, 5, 17, 10, clamp=True),
         random_case(rng, 1, 3, 11),
         random_case(rng, 16, C_CAP - 1, 12, backpressure=False),
+    ]
+    # Batched jobs. Cases of sequence 1 read from slot C on, with junk in
+    # sequence 0's slots and past the query row. A case with a twin runs
+    # without backpressure and must take exactly its twin's cycles.
+    plain = len(cases)
+    cases += [
+        random_case(rng, 4, 40, 2, backpressure=False),
+        random_case(rng, 16, 127, 4, backpressure=False),
+        random_case(rng, 3, 0, 1, backpressure=False),
+        random_case(rng, 2, 1, 14, backpressure=False),
+    ]
+    cases += [
+        batched_case(rng, cases[plain], 1, 128, twin=plain),
+        batched_case(rng, cases[plain + 1], 1, 128, twin=plain + 1),
+        batched_case(rng, cases[plain + 2], 1, 2, twin=plain + 2),
+        batched_case(rng, cases[plain + 3], 1, 2, twin=plain + 3),
+        batched_case(rng, random_case(rng, 5, 50, 13), 1, 128),
+        batched_case(rng, random_case(rng, 4, 15, 20), 1, 16),
+        batched_case(rng, random_case(rng, 6, 0, 21), 1, 2),
+        batched_case(rng, random_case(rng, 4, 1, 22, clamp=True), 1, 2),
+        batched_case(rng, random_case(rng, 4, 63, 23), 0, 64),
+        batched_case(rng, random_case(rng, 7, 0, 24), 0, 2),
+        batched_case(rng, edge_case(rng, 25), 1, 8),
     ]
     with open(out_dir / "exp.txt", "w") as f:
         f.write(" ".join(str(v) for v in EXP) + "\n")

@@ -36,11 +36,19 @@ module tb_att;
       .vdiv(vdiv.client)
   );
 
-  // Case data
+  // Case data. The bank is indexed by slot, and the query at X row row of
+  // sequence seq sits at position last = row - seq C.
   int heads;
+  int row;
   int last;
   int slot;
   bit backpressure;
+  int seq;
+  int c;
+  bit batched;
+  int bank_slots;
+  int twin;
+  longint case_cycles[$];
   int k_code[C_CAP][D_CAP];
   int v_code[C_CAP][D_CAP];
   int k_max[C_CAP][H_MAX];
@@ -50,6 +58,7 @@ module tb_att;
   bit written[D_WORDS];
   int writes;
   int checks;
+  int twin_checks;
   longint cycle;
 
   // Read models: responses in order after a random delay
@@ -139,8 +148,8 @@ module tb_att;
         int group;
         pos   = int'(kv_rd.req_pos);
         group = int'(kv_rd.req_group);
-        if (pos > last || group * ATT_HEADS >= heads) begin
-          $fatal(1, "kv_rd of position %0d group %0d outside the case", pos, group);
+        if (pos < seq * c || pos > row || pos >= bank_slots || group * ATT_HEADS >= heads) begin
+          $fatal(1, "kv_rd of slot %0d group %0d outside the case", pos, group);
         end
         for (int i = 0; i < ATT_LANES; i++) begin
           rsp.code[i] = CODE_W'(kv_rd.req_is_v ? v_code[pos][ATT_LANES*group+i] :
@@ -249,25 +258,32 @@ module tb_att;
   endtask
 
   task automatic load_case();
-    int positions;
     int bp;
+    int flag;
     read_int(cases_file, heads);
-    read_int(cases_file, last);
+    read_int(cases_file, row);
     read_int(cases_file, slot);
     read_int(cases_file, bp);
+    read_int(cases_file, seq);
+    read_int(cases_file, c);
+    read_int(cases_file, flag);
+    read_int(cases_file, bank_slots);
+    read_int(cases_file, twin);
     backpressure = (bp != 0);
-    positions = last + 1;
+    batched = (flag != 0);
+    last = row - seq * c;
+    if (last < 0 || last >= c || bank_slots > C_CAP) $fatal(1, "case outside the bank");
     for (int i = 0; i < D_CAP; i++) begin
       read_int(cases_file, value);
       a_mem[slot][i] = ACT_W'(value);
     end
-    for (int p = 0; p < positions; p++)
+    for (int p = 0; p < bank_slots; p++)
       for (int i = 0; i < D_CAP; i++) read_int(cases_file, k_code[p][i]);
-    for (int p = 0; p < positions; p++)
+    for (int p = 0; p < bank_slots; p++)
       for (int i = 0; i < D_CAP; i++) read_int(cases_file, v_code[p][i]);
-    for (int p = 0; p < positions; p++)
+    for (int p = 0; p < bank_slots; p++)
       for (int h = 0; h < H_MAX; h++) read_int(cases_file, k_max[p][h]);
-    for (int p = 0; p < positions; p++)
+    for (int p = 0; p < bank_slots; p++)
       for (int h = 0; h < H_MAX; h++) read_int(cases_file, v_max[p][h]);
     for (int i = 0; i < HEAD_DIM * heads; i++) read_int(cases_file, expected[i]);
   endtask
@@ -297,11 +313,14 @@ module tb_att;
     for (int w = 0; w < D_WORDS; w++) written[w] = 0;
     writes = 0;
     job.job.heads <= (HEAD_W + 1)'(heads);
+    job.job.c <= COUNT_W'(c);
+    job.job.batched <= batched;
     @(posedge clk);
     op.valid <= 1'b1;
     op.op <= '0;
     op.op.kind <= OP_ATTEND;
-    op.op.row <= POS_W'(last);
+    op.op.row <= POS_W'(row);
+    op.op.seq <= 1'(seq);
     op.op.slot <= SLOT_W'(slot);
     @(posedge clk);
     while (!op.ready) @(posedge clk);
@@ -324,8 +343,16 @@ module tb_att;
       end
       checks++;
     end
-    $display("case %0d: H=%0d p=%0d slot=%0d backpressure=%0b, %0d cycles", index, heads, last,
-             slot, backpressure, cycle - start);
+    $display("case %0d: H=%0d p=%0d row=%0d seq=%0d C=%0d slot=%0d backpressure=%0b, %0d cycles",
+             index, heads, last, row, seq, c, slot, backpressure, cycle - start);
+    case_cycles.push_back(cycle - start);
+    if (twin >= 0) begin
+      if (backpressure || twin >= index || case_cycles[twin] != cycle - start) begin
+        $fatal(1, "case %0d: %0d cycles, its twin case %0d took %0d", index, cycle - start, twin,
+               case_cycles[twin]);
+      end
+      twin_checks++;
+    end
     if (!backpressure && heads == H_MAX && last == C_CAP - 1 && cycle - start > CYCLE_LIMIT) begin
       $fatal(1, "case %0d: %0d cycles, over the %0d-cycle budget", index, cycle - start,
              CYCLE_LIMIT);
@@ -335,10 +362,13 @@ module tb_att;
   // Flush in mid-operation, then the case must still run clean
   task automatic flush_during(input int wait_cycles);
     job.job.heads <= (HEAD_W + 1)'(heads);
+    job.job.c <= COUNT_W'(c);
+    job.job.batched <= batched;
     op.valid <= 1'b1;
     op.op <= '0;
     op.op.kind <= OP_ATTEND;
-    op.op.row <= POS_W'(last);
+    op.op.row <= POS_W'(row);
+    op.op.seq <= 1'(seq);
     op.op.slot <= SLOT_W'(slot);
     @(posedge clk);
     while (!op.ready) @(posedge clk);
@@ -361,6 +391,7 @@ module tb_att;
     exp_file   = $fopen({dir, "/exp.txt"}, "r");
     if (cases_file == 0 || exp_file == 0) $fatal(1, "vector files missing in %s", dir);
     checks = 0;
+    twin_checks = 0;
     cycle = 0;
     backpressure = 1;
     job.job = '0;
@@ -385,8 +416,8 @@ module tb_att;
       end
       run_case(index);
     end
-    if (checks == 0) $fatal(1, "no checks ran");
-    $display("%0d values checked", checks);
+    if (checks == 0 || twin_checks == 0) $fatal(1, "no checks ran");
+    $display("%0d values checked, %0d cycle counts against their twins", checks, twin_checks);
     $display("TEST PASSED");
     $finish;
   end
