@@ -291,8 +291,10 @@ values (``value``) and the tags (``epi_tags_t``) that travel with them:
 
    * - Tag
      - Meaning
+   * - ``seq``
+     - Sequence of the row in a batched job, 0 otherwise
    * - ``row``
-     - Window row
+     - X row, which is the window row except in a batched job
    * - ``slot``
      - Block slot
    * - ``col``
@@ -465,6 +467,87 @@ while each head's maximum is tracked. The second pass turns each score into an
 EXP weight (``j = R(max - score, 64)``, zero past 1024) and accumulates 128
 numerators and four denominators against dequantized V. The divider then
 writes ``S(R(a, b))`` back over the query's Q in the A buffer.
+
+Batched jobs
+------------
+
+A batched job runs two sequences through one pass of the weights. Everything
+above holds for it, and this section covers what changes.
+
+Rows, slots and positions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence ``s`` owns X rows and K/V bank slots ``s C`` to ``s C + C - 1``,
+where C is the job's window, at most half of ``C_CAP``. Its window position
+``p`` lives in X row ``s C + p``, so every row has a slot, a sequence and a
+position, and the slot doubles as the K/V bank slot. The token window buffer
+of ``sn_cmd_job`` is split the same way. Operations and epilogue tags carry
+X rows in ``row`` and the sequence in ``seq``, and a unit that needs the
+position subtracts ``seq`` times C. In modes 0 to 2 ``seq`` is 0 and every
+row is its position, as before.
+
+For example, at C = 16 with sequence 0 decoding at ``T = 9`` and sequence 1
+prefilling 16 rows, a step runs X row 8 and X rows 16 to 31. RoPE rotates
+row 20 by position 4, and its attention reads bank slots 16 to 20.
+
+Blocks of two ranges
+~~~~~~~~~~~~~~~~~~~~
+
+The layer sequencer cuts each phase's blocks from the list of the step's rows,
+sequence 0's first, so a block holds at most two slot ranges. The code buffer
+holds the block's rows densely in that order, and ``sn_wld`` and ``sn_tmx``
+see a block of ``count`` rows as in release 1.1. The block is described in
+``op_t`` as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``seq``
+     - Sequence of the first (or only) range or row
+   * - ``split``
+     - Zero for one range. Otherwise block rows 0 to ``split - 1`` are X rows
+       from ``row`` of sequence 0, and block rows ``split`` to
+       ``count - 1`` are X rows from ``row1`` of sequence 1
+   * - ``row1``
+     - First X row of the second range
+   * - ``addr1``, ``rand_word1``
+     - Logits address and random word of the second row of a two-row
+       ``OP_HEAD``
+
+Only ``OP_MATMUL`` takes two ranges. ``sn_tmx`` writes each drained row's X
+row and sequence into the epilogue tags, so ``sn_ffn`` and the K/V store
+need no change. The sequencer issues one ``OP_NORM`` per range, the second
+into code slots from ``split``, one ``OP_ATTEND`` per row, and spills and
+fills per sequence. ``sn_spm`` finds a record's cache line from the bank
+slot, the sequence and the sequence's own ``KV`` (``kv_base`` or
+``kv_base1`` of ``job_t``). Save and restore already work on X rows, so a
+switch simply issues them for both sequences' live rows.
+
+Two-row head
+~~~~~~~~~~~~
+
+When both sequences are live, their final norms go to code slots 0 and 1
+and one ``OP_HEAD`` with ``count`` 2 computes both rows' logits from one pass
+over the E8 stream. ``sn_head`` has a second set of 16 MAC lanes, so each
+E8 beat is used by both rows in the cycle it arrives, and a second argmax and
+top-40 list. The sampling choice runs for each row with its own random word.
+``done_data`` returns the first row's token in bits 12:0 and the second's in
+bits 28:16. With one sequence left, the head runs its row alone as in 1.1.
+
+Traffic sources
+~~~~~~~~~~~~~~~
+
+Every read and write request to ``sn_dma`` carries a source, ``req_src``
+(``src_e``): the sequence for token reads and writes, random words, the
+embedding rows of ``OP_EMBED``, logits writes and K/V records, and shared for
+weights, tables, norm weights, the head's E8 stream, save, restore and ring
+traffic. ``sn_dma`` keeps the source with each burst and returns it as
+``err_src`` beside ``err`` and as ``resp_src`` beside each counted response.
+``sn_cmd_fault`` records the source of the first fault, and the walker puts
+it into bits 9:8 of a batched job's status code. Token counts follow
+``resp_src``, one count per sequence.
 
 Table loader
 ------------

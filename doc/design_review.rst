@@ -405,3 +405,74 @@ from the requirements and the plan alone. Rows 25 to 28 are its findings.
      - The VERSION read is the one intended change to a 1.0 test.
      - ``regs``, ``audit_apb_regs``, ``audit_reset_abort_drain`` and
        ``meet_chain`` read 0x00010001, and ``make unit UNIT=csr``
+
+Two sequences batched on one weight stream
+------------------------------------------
+
+The batching plan was reviewed the same way before any design work on it, from
+the requirements and the plan alone. No finding was high. Rows 29 to 33 are
+its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 29
+     - Two batched jobs of one model on both rings with ``LAYER_SWITCH`` set,
+       all four sequences in cached decode at the maximum shape. Each switch
+       saves and restores two rows, 160 more beats on serial paths, so a
+       switch estimated at about 880 cycles for one row each way comes to
+       about 1,040, over the 1,000-cycle decode switch target.
+     - medium
+     - The decode switch target stays at 1,000 cycles for single-sequence
+       sessions. With batched sessions it is 1,000 cycles plus the bytes/16
+       of the rows beyond one each way.
+     - The batched decode switch of ``make perf`` (not run yet)
+   * - 30
+     - A batched greedy job whose two sequences choose the same token. Each
+       new token still needs its own embedding row and scale, and the second
+       sequence's fills add 1,755,648 bytes at C = T = 128, so "as many
+       weight and embedding bytes as an unbatched step" is false, and the
+       engine counts only total bytes, so the check cannot run.
+     - medium
+     - The check is stated on the read byte counter: a batched decode step
+       reads exactly the unbatched step's bytes plus the second sequence's
+       K/V fill, embedding row and scale, and random word, computed from the
+       shape.
+     - The batched decode measurement of ``make perf`` with the expected read
+       bytes from the model (not run yet)
+   * - 31
+     - A batched job with N near the 16-bit limit. ``GENERATED`` carries each
+       sequence's count in 16 bits, and a count past 65,535 would wrap into
+       the other half.
+     - low
+     - No change. The 1.0 rule P + N at most 65,535 applies to each
+       sequence, so each count fits its half.
+     - Descriptor checks of sequence 1's P and N at the limit and one past
+   * - 32
+     - A batched job gets DECERR on a gate and up panel, an E8 beat, a norm
+       weight or a table read. That traffic serves both sequences, so "the
+       status says which sequence" has no defined answer and no test can be
+       written.
+     - low
+     - The status code carries a source in bits 9:8: sequence 0, sequence 1
+       or shared traffic. Every bus request carries its source through
+       ``sn_dma``.
+     - Bus errors on each sequence's own traffic and on shared traffic in a
+       batched job
+   * - 33
+     - Scoring at the maximum shape with C = 256. The head streams the
+       embedding once per scored row, about 80% of a later window's time, so
+       the plan's reason for no batched scoring ("a prefill is paced by the
+       array") was wrong.
+     - low
+     - The reason is corrected: scoring has no throughput target, and its
+       windows already give each weight tile many rows. No batched scoring
+       mode is added.
+     - None needed. The descriptor check rejects modes above 4, and scoring
+       runs unbatched in mode 2

@@ -139,7 +139,7 @@ share the engine is given in Two sessions.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - Major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CTRL``
@@ -349,7 +349,9 @@ of every invocation, a job that ends with BAD_DESCRIPTOR adds zero, and a job
 that ends with another code adds at most the count of the invocations it
 started. At the reference shape (L = 5, H = 4, F = 336) one row through one
 layer counts 32 + 44 + 22 = 98 cycles, so a scoring job with one window of 19
-rows adds 9,310.
+rows adds 9,310. In a batched job every row of both sequences' invocations
+counts, so a step in which both sequences decode adds twice the count of one
+row.
 
 ``CNT_BITLINEAR`` counts the cycles in which at least one matmul is open in
 the array. A matmul is one matrix, or the gate and up pair, applied to a
@@ -386,7 +388,8 @@ All fields are little endian.
    * - 0
      - 7:0
      - ``MODE``
-     - 0 greedy generation, 1 sampled generation, 2 scoring
+     - 0 greedy generation, 1 sampled generation, 2 scoring, 3 batched
+       greedy generation, 4 batched sampled generation
    * - 0
      - 8
      - ``KV_EN``
@@ -449,11 +452,61 @@ All fields are little endian.
      - Save area address, bits 3:0 ignored. Read only for a job taken while
        its ring's ``LAYER_SWITCH`` is 1 (see Two sessions)
    * - 44
-     - 
+     - 31:0
+     - ``SEQ1``
+     - Address of the sequence block of a batched job (modes 3 and 4).
+       Ignored in modes 0 to 2
+
+Unused bits of every field are ignored. In a batched job the descriptor's
+``P``, ``N``, ``TOKENS``, ``LOGITS``, ``KV`` and ``RAND`` belong to sequence
+0, and the sequence block gives the same fields for sequence 1.
+
+Sequence block
+~~~~~~~~~~~~~~
+
+A batched job carries two sequences of one model and one shape. Sequence 1 is
+described by a 32-byte block at ``SEQ1``, little endian like the descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte offset
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - ``P``
+     - Prompt length of sequence 1
+   * - 0
+     - 31:16
+     - ``N``
+     - Tokens to generate for sequence 1
+   * - 4
+     - 31:0
+     - ``TOKENS``
+     - Token sequence address of sequence 1
+   * - 8
+     - 31:0
+     - ``LOGITS``
+     - Logits address of sequence 1
+   * - 12
+     - 31:0
+     - ``KV``
+     - K/V cache address of sequence 1
+   * - 16
+     - 31:0
+     - ``RAND``
+     - Random word address of sequence 1 (batched sampled generation)
+   * - 20
+     -
      - reserved
      - Ignored
 
-Unused bits of every field are ignored.
+The engine reads the block as part of the fetch, in one read of two beats
+right after the descriptor read, when ``MODE`` is 3 or 4 and ``SEQ1`` is
+16-byte aligned. It is read once per job, so later changes to it have no
+effect on the job. No other mode reads byte 44 or the block.
 
 Descriptor checks
 ~~~~~~~~~~~~~~~~~
@@ -468,7 +521,7 @@ takes place for it.
    * - Field
      - Rule
    * - ``MODE``
-     - 0, 1 or 2
+     - 0 to 4
    * - ``L``
      - 1 to 12
    * - ``H``
@@ -478,17 +531,28 @@ takes place for it.
    * - ``V``
      - 64 to 8192, a multiple of 4
    * - ``C``
-     - 2 to 256, even, not above the build's context capacity
+     - 2 to 256, even, not above the build's context capacity. In modes 3
+       and 4 also not above half of that capacity
    * - ``P_ROPE``
      - C to 256, not above the build's table capacity
    * - ``P``, ``N``
      - Generation: P at least 1, N at least 1, P + N at most 65535.
-       Scoring: P from 2 to 65535, N ignored
+       Scoring: P from 2 to 65535, N ignored. In modes 3 and 4 the same
+       generation rule holds for the ``P`` and ``N`` of the sequence block
    * - addresses
-     - ``IMAGE``, ``TOKENS``, ``LOGITS``, ``KV`` and ``RAND`` 16-byte aligned
+     - ``IMAGE``, ``TOKENS``, ``LOGITS``, ``KV`` and ``RAND`` 16-byte aligned.
+       In modes 3 and 4 also ``SEQ1`` and the block's ``TOKENS``, ``LOGITS``,
+       ``KV`` and ``RAND``
 
 The build capacities are parameters of ``sn_top``: 256, 16, 1376 and 256 in the
-full build, and 32, 4, 336 and 32 in the cut build used for layout.
+full build, and 32, 4, 336 and 32 in the cut build used for layout. A batched
+job therefore takes C up to 128 in the full build and up to 16 in the cut
+build.
+
+A batched job whose ``SEQ1`` is not 16-byte aligned ends with BAD_DESCRIPTOR
+without a read of the block. Otherwise the block is read before the checks
+are decided, so a batched job that fails a check has two reads, the
+descriptor and the block, before its status write.
 
 Status block
 ~~~~~~~~~~~~
@@ -501,10 +565,13 @@ Status block
      - Meaning
    * - 48
      - ``CODE``
-     - Completion code in bits 7:0, bits 31:8 zero
+     - Completion code in bits 7:0. In a batched job, the source of the
+       fault in bits 9:8 (see Faults of a batched job). Other bits zero
    * - 52
      - ``GENERATED``
-     - Tokens written to the sequence (generation), zero for scoring
+     - Tokens written to the sequence (generation), zero for scoring. In a
+       batched job sequence 0's count in bits 15:0 and sequence 1's in bits
+       31:16
    * - 56
      - ``SCORED``
      - Logit rows written (scoring), zero for generation
@@ -571,9 +638,10 @@ reports ``SCORED`` = 2, whether or not the fourth row was written.
 Ring access errors
 ~~~~~~~~~~~~~~~~~~
 
-When the descriptor read itself returns SLVERR or DECERR on any of its beats,
-the engine drops the rest of the read and writes a status block with the
-matching code and the slot address as detail. It records the code with
+When the descriptor read itself, or the read of a batched job's sequence
+block, returns SLVERR or DECERR on any of its beats, the engine drops the rest
+of the read and writes a status block with the matching code and the slot
+address as detail. It records the code with
 ``RING_ERR`` set in the error log (if the log is empty), raises
 ``IRQ_STATUS.ERROR``, advances the head and goes on with the next slot. When
 the status write returns an error, the code the block would have carried is
@@ -687,6 +755,9 @@ Token, logit and random word formats
        codes (D bytes), the V codes (D bytes), the K maxima and the V maxima
        (H uint32 each), in that order
 
+In a batched job each sequence uses its own ``TOKENS``, ``LOGITS``, ``KV``
+and ``RAND`` with these layouts, and its own ``P`` and step count.
+
 Only the token writes use partial strobes. A token at an odd index shares its
 4-byte word with the token before it, and that neighbour is never written.
 
@@ -722,6 +793,33 @@ each window is ``new_end = min(N, end + (C if end = 0 else C/2))``,
 the rows from ``end - start`` to the last are written. ``SCORED`` counts the
 rows written, as the status block section defines.
 
+Batched generation
+~~~~~~~~~~~~~~~~~~
+
+Modes 3 and 4 run two sequences, 0 and 1, of one model and one shape as one
+job, greedy (3) or sampled (4). They share the weight and embedding stream, so
+a step of two sequences costs little more than a step of one. Each sequence
+gets exactly the logits and tokens it would get in a job of mode 0 or 1 with
+its own ``P``, ``N``, buffers and the descriptor's shape and ``KV_EN``. Its
+step ``k`` has ``n = P + k`` tokens, runs its window of the last
+``T = min(n, C)`` tokens (or, with ``KV_EN``, a cached decode of its last row
+when ``k > 0`` and ``n <= C``), writes its logits row at ``LOGITS + 4 k V``
+and its token at index ``n``, and in mode 4 uses its own random word at
+``RAND + 4 k``.
+
+The steps of the two sequences run in lockstep. Step ``k`` of each live
+sequence runs together with step ``k`` of the other, so one sequence can
+decode from its cache while the other prefills a slid window. A sequence that
+writes EOS or its ``N``-th token stops, and the other goes on alone. The job
+ends when both have stopped, with one status block whose ``GENERATED`` holds
+both counts. For example, with ``P`` of 5 and 40 and ``N`` of 3 and 10,
+sequence 0 stops after step 2 and steps 3 to 9 run sequence 1 alone.
+
+Within a step, sequence 0's window tokens are read before sequence 1's, its
+random word is read first and its token is written first. Both sequences'
+logits rows of a step are written while the head streams the embedding, and
+the order of their writes is free.
+
 K/V cache
 ~~~~~~~~~
 
@@ -729,6 +827,9 @@ With ``KV_EN`` set, a generation step whose window only grew by one token
 (``k > 0`` and ``n <= C``) may reuse the K/V records written by earlier steps of
 the same job. The result is bit-identical to recomputing the window, so the
 cache changes only time and traffic. The cache never outlives a job.
+
+In a batched job each sequence has its own cache at its own ``KV`` with the
+layout above, and a sequence's records depend only on that sequence.
 
 Within a job each line of the K/V buffer is written at most once, and only
 with its final record. A job that ends with
@@ -796,7 +897,8 @@ the ports the switch is seen as follows.
    save area: every window row of a prefill, or row T-1 alone of a cached
    decode. Row ``r`` is written at ``SAVE + 80 H r`` as 5 H full beats, and
    the engine waits for every write response. Nothing is written at the end
-   of a step or window.
+   of a step or window. A batched job saves the live rows of both sequences,
+   with row ``r`` of sequence ``s`` at ``SAVE + 80 H (s C + r)``.
 2. The job tables of the incoming session (alpha, cos, sin, EXP and SIGMOID)
    are read again when the tables on chip belong to another model. Two jobs
    share tables when ``IMAGE``, L, H, F, V and P_ROPE are equal. A job that
@@ -805,7 +907,10 @@ the ports the switch is seen as follows.
    back from its save area, and it goes on from where it stopped.
 
 The save area holds C rows of 80 H bytes (C x 80 H bytes, at most 327,680 at
-C = 256 and H = 16) from ``SAVE`` with bits 3:0 cleared. Its content is
+C = 256 and H = 16) from ``SAVE`` with bits 3:0 cleared. A batched job's save
+area holds 2C rows (also at most 327,680 bytes, because its C is at most 128),
+and a switch at a layer boundary saves and restores the live rows of both
+sequences. Its content is
 private to the engine and has no defined format. A job without layer
 switching never reads or writes it, so a 1.0 driver that leaves byte 40 at
 zero or junk on ring 0 is safe beside a ring 1 that switches by layer.
@@ -954,6 +1059,40 @@ at that point may be issued or dropped. It counts only if it was issued and
 answered OKAY, and nothing of the job is written after its status block. The
 next descriptor is then taken as usual and runs correctly. The error log keeps
 the first error until the host clears it.
+
+Faults of a batched job
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A fault in either sequence ends the whole batched job with one completion, as
+above. Bits 9:8 of the status block's ``CODE`` word say where it came from:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Value
+     - Faults
+   * - Shared
+     - 0
+     - SLVERR or DECERR on traffic that serves both sequences (weights,
+       tables, norm weights, the head's embedding stream and scales, save and
+       restore), BAD_TRIT, ABORTED, BAD_DESCRIPTOR, errors on the fetch and on
+       the status write
+   * - Sequence 0
+     - 1
+     - BAD_TOKEN in sequence 0's tokens, SLVERR or DECERR on sequence 0's
+       tokens, random words, logits, K/V records, or the embedding row and
+       scale of one of its tokens
+   * - Sequence 1
+     - 2
+     - The same for sequence 1
+
+``DETAIL`` is as for a single sequence: the lowest bad index in the named
+sequence for BAD_TOKEN and the burst address for a bus error. When several
+faults occur, the status reports the first one that the engine sees, and
+which of two faults in one cycle it reports is free. The ``GENERATED`` halves count
+each sequence's tokens as the status block section defines, and the error log
+records the code in ``ERR_CODE`` without the source.
 
 Reset
 -----
@@ -1196,6 +1335,46 @@ Two rings
    * - A job reads bytes that a job of the other ring writes
      - The bytes read are not specified unless the writing job completed
        before the reading job's slot was taken
+
+Batched jobs
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Both sequences with the same prompt
+     - Each sequence gets the results of its own job run alone, so the two
+       give the same logits and tokens in greedy generation
+   * - The two sequences' token or logits buffers overlap, or their K/V
+       buffers overlap
+     - The data in the overlap is not specified. The job still ends with one
+       status block, writes nothing outside the buffers of its two sequences
+       and its status block, and the next job runs as usual
+   * - Both sequences end in one step
+     - The job ends after that step's token writes have received their
+       responses. ``GENERATED`` holds both counts
+   * - A sequence writes EOS in its first step
+     - It stops with a count of 1, and the other sequence goes on alone
+   * - A sequence's window slides while the other decodes from its cache
+     - Each sequence follows its own window and cache rules. The step runs a
+       full prefill of one and a cached decode of the other
+   * - ``ABORT`` during the fetch, the table load, a prefill, a cached decode
+       step, the head or the token writes
+     - The job ends with ABORTED, source 0, with ``BUSY`` at 0 within 2,000
+       cycles of the ``ABORT`` access. The ``GENERATED`` halves count the
+       tokens that were written
+   * - A bad token in both prompts
+     - The job ends with BAD_TOKEN for sequence 0, whose window is read
+       first
+   * - A batched job on one ring beside a job on the other
+     - The jobs are interleaved as any two sessions (Two sessions). Each
+       job's results are those of the job run alone
+   * - The sequence block overlaps the descriptor, the ring or a buffer that
+       the job writes
+     - The block is read once, at the fetch, so the job uses the values it
+       read there
 
 Reset
 ~~~~~
