@@ -1,7 +1,8 @@
 // Assertions for the sequences of a batched job: every operation stays in the
 // rows of the sequences it names, a sequence that has dropped out is named by
 // no operation, and a step with both sequences live takes both tokens from
-// one head operation
+// one head operation. The job loop counts tokens by write issue order, and
+// sn_dma's response source must agree with it where it names a sequence.
 module sn_cmd_seq_chk
   import sn_pkg::*;
 (
@@ -32,7 +33,12 @@ module sn_cmd_seq_chk
     input logic run_done,
     input logic run_batched,
     input logic run_sel,
-    input logic [SEQS-1:0] run_decode
+    input logic [SEQS-1:0] run_decode,
+
+    // Token write responses
+    input logic resp_token,
+    input src_e resp_src,
+    input logic resp_seq
 );
 
   // Rows row to row + count - 1 lie in sequence seq's X rows
@@ -172,6 +178,11 @@ module sn_cmd_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (run_done && run_batched) |-> (heads[run_sel] == 2'd1));
 
+  // Token responses of the sequence the job loop counts them for
+  a_resp_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (resp_token && resp_src != SRC_SHARED) |-> (resp_src == (resp_seq ? SRC_SEQ1 : SRC_SEQ0)));
+
   // Both sequences in a cached decode share the head pass
   c_pair_decode_head :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -208,5 +219,8 @@ bind sn_cmd sn_cmd_seq_chk u_sn_cmd_seq_chk (
     .run_done(run_done),
     .run_batched(u_layer.batched),
     .run_sel(run_sel),
-    .run_decode(u_layer.seq_decode)
+    .run_decode(u_layer.seq_decode),
+    .resp_token(dma_ctl.resp_token),
+    .resp_src(dma_ctl.resp_src),
+    .resp_seq(run_sel ? g_ses[1].u_job.resp_seq : g_ses[0].u_job.resp_seq)
 );
