@@ -478,14 +478,29 @@ module abort_formal
 
   assume property (@(posedge clk) rst_n == started);
 
-  // Aborts before the last descriptor beat are left to the fetch task, which
-  // runs with slave waits and a later limit.
+  // Aborts before the last beat of the fetch are left to the fetch task, which
+  // runs with slave waits and a later limit. The fetch of a batched job with
+  // an aligned SEQ1 ends with the last beat of its sequence block.
+  logic fetch_first;
+  logic fetch_batched;
+  logic block_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ring.busy) begin
       desc_done <= 1'b0;
-    end else if (rd_ring.data_valid && rd_ring.data_last) begin
-      desc_done <= 1'b1;
+      fetch_first <= 1'b1;
+      fetch_batched <= 1'b0;
+      block_due <= 1'b0;
+    end else if (rd_ring.data_valid) begin
+      fetch_first <= 1'b0;
+      if (fetch_first) begin
+        fetch_batched <= (rd_ring.data[7:0] == 8'(MODE_BATCH_GREEDY)) ||
+            (rd_ring.data[7:0] == 8'(MODE_BATCH_SAMPLED));
+      end
+      if (rd_ring.data_last) begin
+        if (!block_due && fetch_batched && rd_ring.data[99:96] == '0) block_due <= 1'b1;
+        else desc_done <= 1'b1;
+      end
     end
   end
 
