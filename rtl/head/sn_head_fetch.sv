@@ -13,6 +13,7 @@ module sn_head_fetch
     input logic rst_n,
     input logic clear,
     input logic start,
+    input src_e src,
     input logic [ADDR_W-1:0] e8_addr,
     input logic [E8_WORDS_W-1:0] e8_words,
     input logic [ADDR_W-1:0] g_addr,
@@ -111,8 +112,16 @@ module sn_head_fetch
     end
   end
 
+  // Every request of a stream carries the tag given at its start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_rd.req_src <= SRC_SHARED;
+    end else if (start) begin
+      dma_rd.req_src <= src;
+    end
+  end
+
   assign dma_rd.req_valid = req_valid;
-  assign dma_rd.req_src   = SRC_SHARED;
 
   // Kind of each request, popped on its last beat
   sn_fifo #(

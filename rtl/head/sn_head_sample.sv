@@ -2,20 +2,29 @@
 // top-40 list, then we walk the list once to turn each entry into an EXP
 // weight and store the running sums in a small cache. The random word times
 // the total gives the target, and a second walk over the cache picks the first
-// entry whose running sum is strictly greater than the target.
-module sn_head_sample (
+// entry whose running sum is strictly greater than the target. With pair set
+// at start, a second row streams beside the first into a list of its own, and
+// its walk follows the first row's on the same EXP table and cache.
+module sn_head_sample #(
+    // Fewer entries of the second row's list, for the layout build only
+    parameter int SECOND_ENTRIES = sn_pkg::TOP_K
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
     sn_tbl_if.owner tbl,
     input logic start,
+    input logic pair,
     input logic logit_valid,
     input logic signed [31:0] logit,
+    input logic signed [31:0] logit1,
     input logic [sn_pkg::TOKEN_W-1:0] id,
     input logic row_done,
     input logic [31:0] rand_word,
+    input logic [31:0] rand_word1,
     output logic choice_valid,
-    output logic [sn_pkg::TOKEN_W-1:0] choice
+    output logic [sn_pkg::TOKEN_W-1:0] choice,
+    output logic [sn_pkg::TOKEN_W-1:0] choice1
 );
 
   import sn_pkg::*;
@@ -46,11 +55,18 @@ module sn_head_sample (
   state_e state;
   logic collecting;
   logic busy;
+  logic pair_q;
+  logic walk_row;
+  logic walk_end;
+  logic next_walk;
 
-  // Top-40 list
+  // Top-40 lists, the first row's and the second's
   logic [TOP_K-1:0] list_valid;
   logic [TOP_K-1:0][LOGIT_W-1:0] list_logit;
   logic [TOP_K-1:0][TOKEN_W-1:0] list_id;
+  logic [TOP_K-1:0] second_valid;
+  logic [TOP_K-1:0][LOGIT_W-1:0] second_logit;
+  logic [TOP_K-1:0][TOKEN_W-1:0] second_id;
 
   // Weight pipeline
   logic [RANK_W-1:0] weigh_rank;
@@ -79,6 +95,7 @@ module sn_head_sample (
   logic [TOTAL_W-1:0] cache_rdata;
 
   // Target product
+  logic [31:0] walk_word;
   logic [PRODUCT_COUNT_W-1:0] product_count;
   logic [2*LIMB_W-1:0] part_low;
   logic [LIMB_W+TOTAL_HI_W-1:0] part_cross_low;
@@ -120,7 +137,32 @@ module sn_head_sample (
       .list_id(list_id)
   );
 
+  sn_head_topk #(
+      .ENTRIES(SECOND_ENTRIES)
+  ) u_topk_second (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(start || flush),
+      .in_valid(logit_valid && pair_q),
+      .in_logit(logit1),
+      .in_id(id),
+      .list_valid(second_valid[SECOND_ENTRIES-1:0]),
+      .list_logit(second_logit[SECOND_ENTRIES-1:0]),
+      .list_id(second_id[SECOND_ENTRIES-1:0])
+  );
+
+  // Entries of the second list that are not built stay empty
+  if (SECOND_ENTRIES < TOP_K) begin : g_second_unbuilt
+    assign second_valid[TOP_K-1:SECOND_ENTRIES] = '0;
+    assign second_logit[TOP_K-1:SECOND_ENTRIES] = '0;
+    assign second_id[TOP_K-1:SECOND_ENTRIES] = '0;
+  end
+
   // Control
+  // A pair walks the first row's list, then the second's, and reports both
+  // choices together at the end.
+  assign walk_end = (state == ST_SCAN) && (scan_hit || scan_miss);
+  assign next_walk = walk_end && pair_q && !walk_row;
   assign collecting = (state == ST_COLLECT);
   assign busy = (state == ST_WEIGH) || (state == ST_SETTLE) || (state == ST_PRODUCT) ||
       (state == ST_SCAN);
@@ -158,12 +200,26 @@ module sn_head_sample (
           end
         end
         ST_SCAN: begin
-          if (scan_hit || scan_miss) begin
+          if (next_walk) begin
+            state <= ST_WEIGH;
+          end else if (walk_end) begin
             state <= ST_IDLE;
           end
         end
         default: state <= ST_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pair_q   <= 1'b0;
+      walk_row <= 1'b0;
+    end else if (start) begin
+      pair_q   <= pair;
+      walk_row <= 1'b0;
+    end else if (next_walk) begin
+      walk_row <= 1'b1;
     end
   end
 
@@ -190,8 +246,10 @@ module sn_head_sample (
   // An empty entry gets the largest distance, which always maps past 1024.
   always_ff @(posedge clk) begin
     if (state == ST_WEIGH) begin
-      if (list_valid[weigh_rank]) begin
+      if (!walk_row && list_valid[weigh_rank]) begin
         diff <= DIFF_W'($signed(list_logit[0]) - $signed(list_logit[weigh_rank]));
+      end else if (walk_row && second_valid[weigh_rank]) begin
+        diff <= DIFF_W'($signed(second_logit[0]) - $signed(second_logit[weigh_rank]));
       end else begin
         diff <= '1;
       end
@@ -272,7 +330,7 @@ module sn_head_sample (
 
   // Running sum into the cache
   always_ff @(posedge clk) begin
-    if (state == ST_COLLECT) begin
+    if (state == ST_COLLECT || next_walk) begin
       total <= '0;
       cache_rank <= '0;
     end else if (weight_valid) begin
@@ -297,6 +355,8 @@ module sn_head_sample (
   // Target product
   // floor(rand_word * total / 2^32) from four limb products. The low 16 bits
   // of the low product never reach the result, so we drop them early.
+  assign walk_word = walk_row ? rand_word1 : rand_word;
+
   always_ff @(posedge clk) begin
     if (state != ST_PRODUCT) begin
       product_count <= '0;
@@ -307,10 +367,10 @@ module sn_head_sample (
 
   always_ff @(posedge clk) begin
     if (state == ST_PRODUCT) begin
-      part_low <= rand_word[LIMB_W-1:0] * total[LIMB_W-1:0];
-      part_cross_low <= rand_word[LIMB_W-1:0] * total[TOTAL_W-1:LIMB_W];
-      part_cross_high <= rand_word[2*LIMB_W-1:LIMB_W] * total[LIMB_W-1:0];
-      part_high <= rand_word[2*LIMB_W-1:LIMB_W] * total[TOTAL_W-1:LIMB_W];
+      part_low <= walk_word[LIMB_W-1:0] * total[LIMB_W-1:0];
+      part_cross_low <= walk_word[LIMB_W-1:0] * total[TOTAL_W-1:LIMB_W];
+      part_cross_high <= walk_word[2*LIMB_W-1:LIMB_W] * total[LIMB_W-1:0];
+      part_high <= walk_word[2*LIMB_W-1:LIMB_W] * total[TOTAL_W-1:LIMB_W];
 
       middle <= MIDDLE_W'(part_cross_low) + MIDDLE_W'(part_cross_high);
       low_upper <= LIMB_W'(part_low >> LIMB_W);
@@ -357,15 +417,23 @@ module sn_head_sample (
     if (!rst_n || flush) begin
       choice_valid <= 1'b0;
     end else begin
-      choice_valid <= scan_hit || scan_miss;
+      choice_valid <= walk_end && !next_walk;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_hit) begin
+    if (scan_hit && !walk_row) begin
       choice <= list_id[scan_rank_q];
-    end else if (scan_miss) begin
+    end else if (scan_miss && !walk_row) begin
       choice <= list_id[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_hit && walk_row) begin
+      choice1 <= second_id[scan_rank_q];
+    end else if (scan_miss && walk_row) begin
+      choice1 <= second_id[0];
     end
   end
 

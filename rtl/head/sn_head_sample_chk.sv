@@ -10,12 +10,18 @@ module sn_head_sample_chk
     input logic [TOKEN_W-1:0] id,
     input logic row_done,
     input logic [31:0] rand_word,
+    input logic [31:0] rand_word1,
+    input logic pair_q,
+    input logic walk_row,
     input logic choice_valid,
     input logic collecting,
     input logic busy,
     input logic [TOP_K-1:0] list_valid,
     input logic [TOP_K-1:0][LOGIT_W-1:0] list_logit,
     input logic [TOP_K-1:0][TOKEN_W-1:0] list_id,
+    input logic [TOP_K-1:0] second_valid,
+    input logic [TOP_K-1:0][LOGIT_W-1:0] second_logit,
+    input logic [TOP_K-1:0][TOKEN_W-1:0] second_id,
     input logic [SAMPLE_TOTAL_W-1:0] total,
     input logic exp_write,
     input logic [TBL_INDEX_W-1:0] exp_write_index,
@@ -29,6 +35,7 @@ module sn_head_sample_chk
   logic [TOKEN_W-1:0] last_id;
   logic row_active;
   logic [TOP_K-2:0] in_order;
+  logic [TOP_K-2:0] second_in_order;
 
   assign row_active = collecting || busy;
 
@@ -75,6 +82,15 @@ module sn_head_sample_chk
   a_rand_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush) row_active |-> $stable(rand_word));
 
+  // Second row
+  a_rand1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (row_active && pair_q) |-> $stable(
+      rand_word1
+  ));
+
+  a_single_list :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !pair_q |-> (second_valid == '0));
+
   // Table writes
   a_exp_write_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || flush) exp_write |-> !busy);
@@ -97,7 +113,25 @@ module sn_head_sample_chk
 
     a_sorted :
     assert property (@(posedge clk) disable iff (!rst_n) list_valid[k+1] |-> in_order[k]);
+
+    logic signed [LOGIT_W-1:0] second_upper;
+    logic signed [LOGIT_W-1:0] second_lower;
+
+    assign second_upper = second_logit[k];
+    assign second_lower = second_logit[k+1];
+    assign second_in_order[k] = (second_upper > second_lower) ||
+        ((second_upper == second_lower) && (second_id[k] < second_id[k+1]));
+
+    a_second_prefix :
+    assert property (@(posedge clk) disable iff (!rst_n) second_valid[k+1] |-> second_valid[k]);
+
+    a_second_sorted :
+    assert property (@(posedge clk) disable iff (!rst_n) second_valid[k+1] |-> second_in_order[k]);
   end
+
+  // A walk of the second row follows one of the first
+  c_second_walk :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) choice_valid && walk_row);
 
   // Choice
   a_total_bound :

@@ -201,6 +201,61 @@ def main():
             w.add(logits, word, -1)
     write(out, "ramp", RAMP, w.rows)
 
+    write_pairs(out, logit_rows)
+
+
+def pair_row(first, second, words, abort, gap):
+    results = [select(weights(logits), word) for logits, word in zip((first, second), words)]
+    return (len(first), words, results, abort, gap, first, second)
+
+
+def write_pairs(out, logit_rows):
+    """Two rows streamed together, each with its own list, word and choice."""
+    rng = random.Random(SEED + 2)
+    state = SEED + 3
+    rows = []
+    for v in (64, 192, 8192):
+        same_v = [r for r in logit_rows if len(r) == v]
+        for _ in range(2):
+            first, second = rng.sample(same_v, 2) if len(same_v) > 1 else (same_v[0], row_q12(rng, v))
+            state = xorshift32(state)
+            word0 = state
+            state = xorshift32(state)
+            rows.append(pair_row(first, second, (word0, state), -1, rng.choice([0, 10, 50])))
+        # Both rows at the boundary words, each way round
+        first, second = same_v[0], row_ties(rng, v)
+        rows.append(pair_row(first, second, (0, MASK32), -1, 0))
+        rows.append(pair_row(first, second, (MASK32, 0), -1, 0))
+
+    # Equal rows, with different and with equal words
+    for logits in (logit_rows[0], logit_rows[11], logit_rows[-3]):
+        sums = boundary_words(weights(logits), 1, rng)
+        rows.append(pair_row(logits, logits, (sums[0], sums[1]), -1, 10))
+        rows.append(pair_row(logits, logits, (sums[0], sums[0]), -1, 0))
+
+    # Words on a running sum of the second row only
+    for logits in logit_rows[9:13]:
+        second = row_ties_rounding(rng, len(logits))
+        word = boundary_words(weights(second), 1, rng)[0]
+        rows.append(pair_row(logits, second, (0, word), -1, 0))
+        rows.append(pair_row(logits, second, (word, word - 1), -1, 0))
+
+    # Flushes in the stream, in the first row's walk and late in the second's
+    for abort in (30, 192, 193):
+        state = xorshift32(state)
+        rows.append(pair_row(row_q12(rng, 192), row_wide(rng, 192), (state, state ^ MASK32), abort,
+                             10))
+
+    with open(out / "rows_pair.txt", "w") as f:
+        f.write(f"{len(rows)}\n")
+        for v, words, results, abort, gap, first, second in rows:
+            fields = [v, *words]
+            for total, target, choice in results:
+                fields += [total, target, choice]
+            f.write(" ".join(str(x) for x in fields + [abort, gap]) + "\n")
+            f.write(" ".join(str(x) for x in first) + "\n")
+            f.write(" ".join(str(x) for x in second) + "\n")
+
 
 if __name__ == "__main__":
     main()
