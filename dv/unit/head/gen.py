@@ -7,7 +7,7 @@ from decimal import ROUND_HALF_EVEN, Decimal, getcontext
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
-from sn_model.contract import R, S, sample, sample_weights, top_list, xorshift32  # noqa: E402
+from sn_model.contract import R, S, argmax, sample, sample_weights, top_list, xorshift32  # noqa: E402
 
 G_MAX = (1 << 18) - 1
 M_MAX = 1 << 19
@@ -66,7 +66,7 @@ def boundary_words(logits, rank=None):
 
 
 class Case:
-    def __init__(self, out, build, name, rng, heads, vocab, emb_base, logit_base):
+    def __init__(self, out, build, name, rng, heads, vocab, emb_base, logit_base, logit_base1=None):
         self.out = out
         self.build = build
         self.name = name
@@ -77,6 +77,7 @@ class Case:
         self.emb_base = emb_base
         self.scale_base = emb_base + vocab * self.d
         self.logit_base = logit_base
+        self.logit_base1 = logit_base1
         self.e8 = [[rng.randint(-127, 127) for _ in range(self.d)] for _ in range(vocab)]
         self.g = [rng.randint(0, G_MAX) for _ in range(vocab)]
 
@@ -91,8 +92,10 @@ class Case:
             words.append(int.from_bytes(raw[i:i + 4], "little"))
         lines = [f"@{self.emb_base // 4:x}"] + [f"{w:08x}" for w in words]
         # Stale values under the logits so that a missing write shows
-        lines.append(f"@{self.logit_base // 4:x}")
-        lines += ["deadbeef"] * self.vocab
+        for base in (self.logit_base, self.logit_base1):
+            if base is not None:
+                lines.append(f"@{base // 4:x}")
+                lines += ["deadbeef"] * self.vocab
         path = self.build / f"head_mem_{self.name}.hex"
         path.write_text("\n".join(lines) + "\n")
         self.out.append(f"J {self.heads} {self.vocab} {self.emb_base:x} {self.scale_base:x}")
@@ -125,6 +128,53 @@ class Case:
             self.out.append(f"C {sample(logits, word, EXP)}")
             self.out.append(f"H {slot} {self.logit_base:x}")
         return logits
+
+
+    def logits(self, q, m):
+        return [logit(q, m, self.e8[v], self.g[v]) for v in range(self.vocab)]
+
+    def reload(self):
+        """Stale values under both logit rows again, so that a missing write shows."""
+        self.out.append(f"L head_mem_{self.name}.hex")
+
+    def slot_codes(self, slot, q, m):
+        for s in range(self.d // 32):
+            self.out.append(f"S {slot} {s} {m} " + " ".join(str(v) for v in q[32 * s:32 * s + 32]))
+
+    def pair(self, slot, rows, words=None):
+        """Two rows from one E8 pass, code slots slot and slot + 1."""
+        self.reload()
+        tokens = []
+        for r, (q, m) in enumerate(rows):
+            self.slot_codes(slot + r, q, m)
+            logits = self.logits(q, m)
+            suffix = "1" if r else ""
+            self.out.extend(f"G{suffix} {v}" for v in logits)
+            if words is None:
+                tokens.append(argmax(logits))
+                self.out.append(f"A{suffix} {tokens[-1]}")
+            else:
+                tokens.append(sample(logits, words[r], EXP))
+                self.out.append(f"R{suffix} {words[r]}")
+                self.out.append(f"C{suffix} {tokens[-1]}")
+        self.out.append(f"H2 {slot} {self.logit_base:x} {self.logit_base1:x}")
+        return tokens
+
+    def single(self, slot, q, m, seq, count, word=None):
+        """One row of sequence seq, with an op count other than two."""
+        self.reload()
+        self.slot_codes(slot, q, m)
+        logits = self.logits(q, m)
+        base = self.logit_base1 if seq else self.logit_base
+        self.out.append(f"Q {seq} {count}")
+        self.out.extend(f"G {v}" for v in logits)
+        if word is None:
+            self.out.append(f"A {argmax(logits)}")
+        else:
+            self.out.append(f"R {word}")
+            self.out.append(f"C {sample(logits, word, EXP)}")
+        self.out.append(f"H {slot} {base:x}")
+        self.out.append("Q 0 0")
 
 
 def random_codes(rng, d):
@@ -255,7 +305,120 @@ def main():
     case.sampled_heads(5, q, m, words[:4] + boundary_words(logits))
     out.append("M 0")
 
+    pair_cases(out, build, words)
+
     (build / "head_vectors.txt").write_text("\n".join(out) + "\n")
+
+
+def pair_cases(out, build, words):
+    """Two rows on one E8 pass, and single rows of either sequence."""
+    rng = random.Random(5151)
+
+    # D = 128, V = 192, batched greedy. The second row's maximum has a twin,
+    # and its logits row starts 16 bytes short of a 4 KiB page.
+    case = Case(out, build, "pair", rng, heads=4, vocab=192, emb_base=0x1020,
+                logit_base=0x40000, logit_base1=0x48ff0)
+    first = (random_codes(rng, case.d), rng.randint(1, M_MAX))
+    second = (random_codes(rng, case.d), rng.randint(1, M_MAX))
+    logits = case.logits(*second)
+    top = argmax(logits)
+    twin = case.vocab - 1 if top < case.vocab - 1 else 0
+    case.e8[twin] = list(case.e8[top])
+    case.g[twin] = case.g[top]
+    case.write_image()
+    out.append("M 3")
+    out.append("P 100 30")
+    tokens = case.pair(10, [first, second])
+    logits = case.logits(*second)
+    assert tokens[1] == min(top, twin) and logits[top] == logits[twin]
+
+    # Equal rows in the last two slots
+    same = (random_codes(rng, case.d), rng.randint(1, M_MAX))
+    tokens = case.pair(62, [same, same])
+    assert tokens[0] == tokens[1]
+
+    # Stalls on every channel
+    out.append("P 45 60")
+    case.pair(0, [(random_codes(rng, case.d), rng.randint(1, M_MAX)),
+                  (random_codes(rng, case.d), rng.randint(1, 3000))])
+
+    # One row of sequence 1 alone, then single rows with counts 1 and 3
+    out.append("P 100 30")
+    case.single(4, random_codes(rng, case.d), rng.randint(1, M_MAX), seq=1, count=1)
+    case.single(5, random_codes(rng, case.d), rng.randint(1, M_MAX), seq=0, count=3)
+    case.single(6, random_codes(rng, case.d), rng.randint(1, M_MAX), seq=1, count=0)
+
+    # Embedding rows of sequence 1
+    out.append("Q 1 0")
+    case.embed(40, 17)
+    out.append("Q 0 0")
+    case.embed(41, 17)
+
+    # A flush part way through a pair, then the pair again
+    out.append(f"F2 10 {case.logit_base:x} {case.logit_base1:x} 300")
+    case.pair(10, [first, second])
+
+    # D = 32, V = 100: rows of 25 beats, so each row ends on a request of one beat
+    case = Case(out, build, "pair_narrow", rng, heads=1, vocab=100, emb_base=0x2040,
+                logit_base=0x40010, logit_base1=0x40200)
+    case.write_image()
+    out.append("P 70 150")
+    case.pair(20, [(random_codes(rng, case.d), rng.randint(1, 3000)),
+                   (random_codes(rng, case.d), rng.randint(1, 3000))])
+    out.append("P 100 150")
+    case.pair(21, [(random_codes(rng, case.d), rng.randint(1, M_MAX)),
+                   (random_codes(rng, case.d), 1)])
+
+    # D = 32, V = 8192 at full rate, one row and then a pair on the same codes,
+    # so that the log shows what the second row costs
+    case = Case(out, build, "pair_rate", rng, heads=1, vocab=8192, emb_base=0x10040,
+                logit_base=0x500000, logit_base1=0x600000)
+    case.write_image()
+    first = (random_codes(rng, case.d), rng.randint(1, M_MAX))
+    case.single(30, *first, seq=0, count=0)
+    case.pair(30, [first, (random_codes(rng, case.d), rng.randint(1, M_MAX))])
+
+    # Batched sampling, V = 192. Each row gets its own word, including the
+    # words 0 and 2^32-1 both ways round and words on a running sum.
+    case = Case(out, build, "pair_sampled", rng, heads=4, vocab=192, emb_base=0x1040,
+                logit_base=0x40000, logit_base1=0x50040)
+    first = random_codes(rng, case.d)
+    second = random_codes(rng, case.d)
+    first = (first, spread_scale(case, first, 15, 32))
+    second = (second, spread_scale(case, second, 8, 38))
+    case.write_image()
+    out.append("M 4")
+    out.append("P 80 40")
+    edges = boundary_words(case.logits(*first)) + boundary_words(case.logits(*second))
+    for pair_words in [(words[2], words[3]), (0, MASK32), (MASK32, 0), (edges[0], edges[3]),
+                       (edges[1], edges[2])]:
+        case.pair(3, [first, second], pair_words)
+
+    # Equal rows with different words, and with the same word
+    low, high = boundary_words(case.logits(*first))
+    tokens = case.pair(8, [first, first], (low, high))
+    assert tokens[0] != tokens[1]
+    case.pair(8, [first, first], (high, high))
+
+    # A single sampled row of sequence 1, then greedy and sampled pairs again
+    case.single(12, *second, seq=1, count=1, word=words[4])
+    out.append("M 3")
+    case.pair(3, [first, second])
+    out.append("M 4")
+    out.append(f"F2 3 {case.logit_base:x} {case.logit_base1:x} 500")
+    case.pair(3, [second, first], (words[5], words[6]))
+
+    # V = 8192 with D = 64, both rows sampled at full rate
+    case = Case(out, build, "pair_wide", rng, heads=2, vocab=8192, emb_base=0x20040,
+                logit_base=0x300000, logit_base1=0x340000)
+    first = random_codes(rng, case.d)
+    second = random_codes(rng, case.d)
+    first = (first, spread_scale(case, first, 10, 38))
+    second = (second, spread_scale(case, second, 10, 38))
+    case.write_image()
+    out.append("P 100 60")
+    case.pair(40, [first, second], (words[7], boundary_words(case.logits(*second))[0]))
+    out.append("M 0")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,6 @@
 // Memory model behind sn_dma for sn_head: realigned reads with latency,
-// whole-row logit writes, random stalls on every channel
+// logit writes checked against the rows of the operation, random stalls on
+// every channel
 module head_mem_model
   import sn_pkg::*;
 #(
@@ -34,12 +35,52 @@ module head_mem_model
   int wr_left;
   int read_requests;
 
+  // Traffic tags and logit rows of the running operation
+  src_e rd_src_want;
+  int row_base[2];
+  src_e row_src[2];
+  int row_bytes;
+  int rows;
+  int wr_requests;
+  int wr_beats_seen[2];
+
   function automatic void load(input string path);
     $readmemh(path, mem);
   endfunction
 
   function automatic logic [31:0] peek(input int byte_addr);
     return mem[byte_addr/4];
+  endfunction
+
+  // A single row must come as one request for the whole row, as in 1.1
+  function automatic void expect_rows(input src_e read_src, input int count, input int base0,
+                                      input int base1, input src_e src0, input src_e src1,
+                                      input int bytes);
+    rd_src_want = read_src;
+    rows = count;
+    row_base[0] = base0;
+    row_base[1] = base1;
+    row_src[0] = src0;
+    row_src[1] = src1;
+    row_bytes = bytes;
+    wr_requests = 0;
+    wr_beats_seen[0] = 0;
+    wr_beats_seen[1] = 0;
+  endfunction
+
+  function automatic void check_write(input int addr, input int beats, input src_e src);
+    int row;
+    row = -1;
+    for (int r = 0; r < rows; r++) begin
+      if (addr >= row_base[r] && addr + 16 * beats <= row_base[r] + row_bytes) row = r;
+    end
+    if (row < 0) $fatal(1, "write of %0d beats at %h outside the logit rows", beats, addr);
+    if (src != row_src[row]) $fatal(1, "write at %h tagged %0d, want %0d", addr, src, row_src[row]);
+    if (rows == 1 && (addr != row_base[0] || 16 * beats != row_bytes)) begin
+      $fatal(1, "single row written as %0d beats at %h", beats, addr);
+    end
+    wr_beats_seen[row] += beats;
+    wr_requests++;
   endfunction
 
   assign rd.req_ready = rd_ready_q;
@@ -73,6 +114,9 @@ module head_mem_model
         int first;
         int count;
         if (rd.req_addr[1:0] != 2'b00) $fatal(1, "read address %h not word aligned", rd.req_addr);
+        if (rd.req_src != rd_src_want) begin
+          $fatal(1, "read at %h tagged %0d, want %0d", rd.req_addr, rd.req_src, rd_src_want);
+        end
         words = int'(rd.req_words);
         first = int'(rd.req_addr >> 2);
         count = (words + 3) / 4;
@@ -106,6 +150,7 @@ module head_mem_model
       if (wr.req_valid && wr.req_ready) begin
         if (wr.req_addr[3:0] != 4'd0) $fatal(1, "write address %h not aligned", wr.req_addr);
         if (wr.req_beats == '0) $fatal(1, "empty write request");
+        check_write(int'(wr.req_addr), int'(wr.req_beats), wr.req_src);
         wr_open <= 1'b1;
         wr_word <= int'(wr.req_addr >> 2);
         wr_left <= int'(wr.req_beats);
