@@ -54,12 +54,17 @@ SN_LAYOUT_spm_kv = C_CAP 16 LINE_LANES 32
 # ffn builds lane 4 alone, which reads its SIGMOID copy in stage 3 and forms
 # the weight straight from the macro output (lanes 0 and 4 came to 28,964 cells)
 SN_LAYOUT_ffn = COPIES 1 LOW_LANES 0
-# head builds 4 of the 16 MACs of a beat, one first-level adder of four
-# different products, and a scale queue of 8 beats, one request chunk. The
-# row post-processing (a m, the division by 127, b g) is laid out alone as
-# head_post, and head passes the row dot on as its logit. With 8 MACs head
-# came to 20,055 cells.
+# head builds 4 of the 16 MACs of a beat in each of its two dot pipelines, one
+# first-level adder of four different products, and a scale queue of 8 beats,
+# one request chunk. The row post-processing (a m, the division by 127, b g)
+# is laid out alone as head_post, and head passes the row dot on as its logit.
+# With 8 MACs and one dot pipeline head came to 20,055 cells.
 SN_LAYOUT_head = H_CAP 2 DOT_MACS 4 EMB_LANES 1 SAMPLER 0 DOT_POST 0 SCALE_DEPTH 8
+# head_sample builds 8 of the 40 entries of the second row's top-40 list. The
+# first list keeps all 40, and every entry has the same compare, insert and
+# shift. In a generic Yosys synthesis head_sample came to 37,155 cells with
+# both lists whole, against 22,609 with the one list of release 1.1.
+SN_LAYOUT_head_sample = SECOND_ENTRIES 8
 
 # sn_dma builds two of the four 32-bit words of its read and write data paths
 SN_LAYOUT_dma = BUILT_WORDS 2
