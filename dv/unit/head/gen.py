@@ -368,6 +368,10 @@ def pair_cases(out, build, words):
     out.append("P 100 150")
     case.pair(21, [(random_codes(rng, case.d), rng.randint(1, M_MAX)),
                    (random_codes(rng, case.d), 1)])
+    # Writes so slow that both logit queues fill and hold the dot pipelines
+    out.append("P 8 20")
+    case.pair(22, [(random_codes(rng, case.d), rng.randint(1, M_MAX)),
+                   (random_codes(rng, case.d), rng.randint(1, M_MAX))])
 
     # D = 32, V = 8192 at full rate, one row and then a pair on the same codes,
     # so that the log shows what the second row costs
