@@ -33,7 +33,8 @@ module sched_formal
     input logic wld_done_choice,
     input logic spm_ready_choice,
     input logic spm_done_choice,
-    input logic [3:0] idle_choice
+    input logic [3:0] idle_choice,
+    input logic [1:0] weight_choice
 );
 
   localparam logic [1:0] M_IDLE = 2'd0;
@@ -275,11 +276,42 @@ module sched_formal
   logic [AGE_W-1:0] drain_age;
   logic drain_force;
 
-  assign drain_force  = (drain_age == AGE_W'(WAIT));
-  assign dma_rd_idle  = idle_choice[0] || drain_force;
-  assign dma_wr_idle  = idle_choice[1] || drain_force;
+  assign drain_force = (drain_age == AGE_W'(WAIT));
+  assign dma_rd_idle = idle_choice[0] || drain_force;
+  assign dma_wr_idle = idle_choice[1] || drain_force;
+
+`ifndef WEIGHT_PATH
   assign panels_empty = idle_choice[2] || drain_force;
   assign tile_empty   = idle_choice[3] || drain_force;
+`else
+  // The weight path fills only from an operation offered to the loader (a
+  // matmul of the running job or a table load) and from the tiles the loader
+  // passes on. It may keep its content for any time, and the empty flags are
+  // registered as in sn_wld and sn_tmx, low while an operation is offered.
+  logic weight_offer;
+  logic panels_held;
+  logic tile_held;
+  logic tile_valid;
+
+  assign weight_offer = (weight_choice[0] && active) || sw_wld_valid || layer_tbl;
+  assign tile_valid   = panels_held && weight_choice[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      panels_held <= 1'b0;
+      tile_held <= 1'b0;
+      panels_empty <= 1'b0;
+      tile_empty <= 1'b0;
+    end else begin
+      if (weight_offer) panels_held <= 1'b1;
+      else if (idle_choice[2] || drain_force) panels_held <= 1'b0;
+      if (weight_offer || tile_valid) tile_held <= 1'b1;
+      else if (idle_choice[3] || drain_force) tile_held <= 1'b0;
+      panels_empty <= !panels_held && !weight_offer;
+      tile_empty   <= !tile_held && !weight_offer && !tile_valid;
+    end
+  end
+`endif
 
   always_ff @(posedge clk) begin
     if (!rst_n || (dma_rd_idle && dma_wr_idle && panels_empty && tile_empty)) begin
@@ -404,10 +436,17 @@ module sched_formal
         !checking || !dropped[r] || !(job_resume[r] || (layer_resume && run_sel == 1'(r))));
   end
 
+`ifdef WEIGHT_PATH
+  // The weight path is empty when the units change hands
+  a_swap_empty :
+  assert property (@(posedge clk) !checking || !swap || (panels_empty && tile_empty));
+`endif
+
 `ifndef NO_INVARIANTS
   // Induction invariants. They name the switch states of sn_cmd_sched by
   // their encoding, so they must change with it.
   localparam logic [3:0] SW_IDLE = 4'd0;
+  localparam logic [3:0] SW_SAVE = 4'd2;
   localparam logic [3:0] SW_SWAP = 4'd5;
   localparam logic [3:0] SW_BACK = 4'd13;
 
@@ -446,6 +485,19 @@ module sched_formal
   assert property (@(posedge clk)
       !checking || owed == '0 || (owed[other] && !owed[run_sel] && sw_out) ||
       (owed[run_sel] && !owed[other] && own[run_sel]));
+
+`ifdef WEIGHT_PATH
+  // Empty flags against the content, and both flags high from the drain to
+  // the swap
+  a_panels_flag :
+  assert property (@(posedge clk) !checking || !panels_empty || !panels_held);
+  a_tile_flag :
+  assert property (@(posedge clk) !checking || !tile_empty || !tile_held);
+  a_drained :
+  assert property (@(posedge clk)
+      !checking || !(u_sched.sw >= SW_SAVE && u_sched.sw <= SW_SWAP) ||
+      (panels_empty && tile_empty));
+`endif
 
   for (genvar r = 0; r < RINGS; r++) begin : g_invariants
     a_parked_model :
