@@ -39,6 +39,7 @@ TASK_COST = {
     "abort_loop attend_cover": 200,
     "abort_loop matmul_cover": 160,
     "abort_loop matmul": 150,
+    "sched_cmd ops_cover": 130,
     "abort_loop fill": 120,
     "abort_loop attend": 95,
     "abort drain": 85,

@@ -1,5 +1,6 @@
-// Formal top: sn_cmd with both rings, the layer sequencer and the job shape
-// cut out, and a bus that answers every request within WAIT cycles
+// Formal top: sn_cmd with both rings, the job shape cut out, and a bus that
+// answers every request within WAIT cycles. The layer sequencer is cut out
+// too, unless LAYER_BUILT is defined.
 module sched_cmd_formal
   import sn_pkg::*;
 #(
@@ -39,7 +40,11 @@ module sched_cmd_formal
     input logic [5:0][31:0] unit_data_choice,
 
     // Shape and layer sequencer choices
-    input logic shape_done_choice
+    input logic shape_done_choice,
+
+    // Epilogue sinks and weight path, with the layer sequencer as built
+    input logic [1:0] sink_choice,
+    input logic [2:0] weight_choice
 );
 
   localparam int DESC_BEATS = 3;
@@ -198,6 +203,10 @@ module sched_cmd_formal
         desc_data[95:64] = 32'h0000_6000;
       end
     endcase
+`ifdef LAYER_BUILT
+    // Each ring has its own image, so a switch reloads the tables
+    if (desc_beat == 2'd1) desc_data[48] = desc_sel;
+`endif
   end
 
   // Ring writes: a status beat taken within WAIT cycles, answered within WAIT
@@ -282,14 +291,64 @@ module sched_cmd_formal
   assign dma_ctl.rd_idle = !job_rd_due && (desc_left == '0);
   assign dma_ctl.wr_idle = job_wr_idle && ring_wr_idle;
 
-  // Units answer within WAIT cycles and never fault. The weight path holds
-  // nothing, because the cut sequencer issues no matmul.
+  // Units answer within WAIT cycles and never fault
   logic [5:0] unit_active;
 
+`ifndef LAYER_BUILT
+  // The weight path holds nothing, because the cut sequencer issues no matmul
   assign job_bus.panels_empty = 1'b1;
   assign job_bus.tile_empty = 1'b1;
   assign sink_kv.last_done = 1'b0;
   assign sink_ffn.last_done = 1'b0;
+`else
+  // Epilogue sinks, one last_done per matmul they receive
+  logic tmx_take;
+  logic tmx_to_kv;
+  logic [3:0] kv_pending;
+  logic [3:0] ffn_pending;
+
+  assign tmx_take = op_tmx.valid && op_tmx.ready;
+  assign tmx_to_kv = (op_tmx.op.matrix == MAT_K) || (op_tmx.op.matrix == MAT_V);
+  assign sink_kv.last_done = sink_choice[0] && (kv_pending != '0);
+  assign sink_ffn.last_done = sink_choice[1] && (ffn_pending != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_bus.flush) begin
+      kv_pending  <= '0;
+      ffn_pending <= '0;
+    end else begin
+      kv_pending  <= kv_pending + 4'(tmx_take && tmx_to_kv) - 4'(sink_kv.last_done);
+      ffn_pending <= ffn_pending + 4'(tmx_take && !tmx_to_kv) - 4'(sink_ffn.last_done);
+    end
+  end
+
+  // Weight path. The loader may hold panels from any operation offered to it
+  // and pass tiles to the array while it does, and each keeps its content
+  // for any time after its operations are done. Only an offered operation or
+  // a tile fills them. The empty flags are registered and low while an
+  // operation is offered, as in sn_wld and sn_tmx.
+  logic panels_held;
+  logic tile_held;
+  logic tile_valid;
+
+  assign tile_valid = panels_held && weight_choice[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      panels_held <= 1'b0;
+      tile_held <= 1'b0;
+      job_bus.panels_empty <= 1'b0;
+      job_bus.tile_empty <= 1'b0;
+    end else begin
+      if (op_wld.valid) panels_held <= 1'b1;
+      else if (!unit_active[0] && weight_choice[1]) panels_held <= 1'b0;
+      if (op_tmx.valid || tile_valid) tile_held <= 1'b1;
+      else if (!unit_active[1] && weight_choice[2]) tile_held <= 1'b0;
+      job_bus.panels_empty <= !panels_held && !op_wld.valid;
+      job_bus.tile_empty   <= !tile_held && !op_tmx.valid && !tile_valid;
+    end
+  end
+`endif
 
   abort_unit #(
       .DONE_WAIT(WAIT)
@@ -406,6 +465,7 @@ module sched_cmd_formal
   assume property (@(posedge clk) u_cmd.shape_done == (shape_busy && (shape_done_choice ||
                                                                       shape_age == AGE_W'(WAIT))));
 
+`ifndef LAYER_BUILT
   // Cut layer sequencer: it issues no operation and reads no token. It ends
   // each run it took, and a run of a job with LAYER_SWITCH may stop at a
   // boundary, park there and be resumed.
@@ -441,6 +501,10 @@ module sched_cmd_formal
   assume property (@(posedge clk)
       !u_cmd.layer_bnd_req || (layer_busy && layer_prefill && !u_cmd.sw_bus && !u_cmd.halt &&
                                u_cmd.w_layer_switch[u_cmd.run_sel]));
+`else
+  // The job shape of every descriptor has one layer
+  assume property (@(posedge clk) u_cmd.shape.layers == (LAYER_W + 1)'(1));
+`endif
 
   // Boundaries as sn_cmd_chk sees them
   logic boundary;
@@ -507,5 +571,141 @@ module sched_cmd_formal
     assert property (@(posedge clk) !checking || !abort_open[r] ||
         (!u_cmd.f_flush_pending[r] && !u_cmd.f_flush[r]));
   end
+
+`ifdef LAYER_BUILT
+  // Between the park and the resume the switch alone issues operations:
+  // OP_TBL_JOB to the loader and OP_SAVE or OP_RESTORE to spm
+  logic sequencer_valid;
+  logic other_valid;
+
+  assign sequencer_valid = u_cmd.wld_valid || u_cmd.tmx_valid || u_cmd.nrm_valid ||
+      u_cmd.att_valid || u_cmd.head_valid || u_cmd.spm_valid;
+  assign other_valid = op_tmx.valid || op_nrm.valid || op_att.valid || op_head.valid;
+
+  a_switch_ops_only :
+  assert property (@(posedge clk) !checking || !u_cmd.sw_bus || !(sequencer_valid || other_valid));
+  a_switch_wld_kind :
+  assert property (@(posedge clk)
+      !checking || !(u_cmd.sw_bus && op_wld.valid) || op_wld.op.kind == OP_TBL_JOB);
+  a_switch_spm_kind :
+  assert property (@(posedge clk)
+      !checking || !(u_cmd.sw_bus && op_spm.valid) ||
+      (op_spm.op.kind == OP_SAVE || op_spm.op.kind == OP_RESTORE));
+  a_save_restore_in_switch :
+  assert property (@(posedge clk)
+      !checking || !(op_spm.valid && (op_spm.op.kind == OP_SAVE || op_spm.op.kind == OP_RESTORE)) ||
+      u_cmd.sw_bus);
+
+  // The weight path is empty when the units change hands
+  a_swap_empty :
+  assert property (@(posedge clk)
+      !checking || !u_cmd.swap || (job_bus.panels_empty && job_bus.tile_empty));
+
+`ifndef NO_INVARIANTS
+  // Induction invariants. They name the states of sn_cmd_sched, sn_cmd_layer,
+  // sn_cmd_job and sn_cmd_ring by their encoding, so they must follow the RTL.
+  localparam logic [3:0] SW_IDLE = 4'd0;
+  localparam logic [3:0] SW_SAVE = 4'd2;
+  localparam logic [3:0] SW_SWAP = 4'd5;
+  localparam logic [4:0] S_IDLE = 5'd0;
+  localparam logic [4:0] S_TABLES = 5'd1;
+  localparam logic [4:0] S_TABLES_WAIT = 5'd2;
+  localparam logic [4:0] J_IDLE = 5'd0;
+  localparam logic [4:0] J_TABLES = 5'd2;
+  localparam logic [4:0] J_RUN_WAIT = 5'd17;
+  localparam logic [4:0] J_TOKEN_DATA = 5'd19;
+  localparam logic [4:0] J_PARK = 5'd27;
+  localparam logic [4:0] R_DRAIN = 5'd9;
+
+  logic [3:0] sw;
+  logic [4:0] layer_state;
+  logic [RINGS-1:0][4:0] walker_state;
+  logic [RINGS-1:0] drain_owner;
+  logic run_sel;
+  logic layer_tables;
+  logic layer_job;
+
+  assign sw = u_cmd.u_sched.sw;
+  assign layer_state = u_cmd.u_layer.state;
+  assign walker_state = {u_cmd.g_ses[1].u_ring.state, u_cmd.g_ses[0].u_ring.state};
+  assign drain_owner = {u_cmd.g_ses[1].u_ring.drain_owner, u_cmd.g_ses[0].u_ring.drain_owner};
+  assign run_sel = u_cmd.run_sel;
+  assign layer_tables = (layer_state == S_TABLES || layer_state == S_TABLES_WAIT);
+  assign layer_job = u_cmd.held && !u_cmd.parked[run_sel] &&
+      ((job_state[run_sel] == J_TABLES && (layer_tables || layer_state == S_IDLE)) ||
+       (job_state[run_sel] == J_RUN_WAIT && !layer_tables));
+
+  // The switch runs for a parked session that holds the units, and the layer
+  // sequencer only for the running job's table load or run
+  a_sw_parked :
+  assert property (@(posedge clk)
+      !checking || sw == SW_IDLE || (u_cmd.held && u_cmd.parked[run_sel]));
+  a_layer_job :
+  assert property (@(posedge clk) !checking || layer_state == S_IDLE || u_cmd.halt || layer_job);
+  a_run_done_job :
+  assert property (@(posedge clk)
+      !checking || !u_cmd.run_done || (layer_state == S_IDLE && layer_job));
+
+  // Weight path flags against their content, and both empty from the drain
+  // to the swap
+  a_panels_flag :
+  assert property (@(posedge clk) !checking || !job_bus.panels_empty || !panels_held);
+  a_tile_flag :
+  assert property (@(posedge clk) !checking || !job_bus.tile_empty || !tile_held);
+  a_drained :
+  assert property (@(posedge clk)
+      !checking || !(sw >= SW_SAVE && sw <= SW_SWAP) ||
+      (job_bus.panels_empty && job_bus.tile_empty));
+
+  // A job loop runs only for its walker and for the owner of the units, or
+  // waits parked at the kind of boundary it parked at
+  for (genvar r = 0; r < RINGS; r++) begin : g_invariants
+    a_parked_job :
+    assert property (@(posedge clk)
+        !checking || !u_cmd.parked[r] || u_cmd.f_fault[r] ||
+        job_state[r] == (u_cmd.u_sched.park_layer[r] ? J_RUN_WAIT : J_PARK));
+    a_job_owner :
+    assert property (@(posedge clk)
+        !checking || job_state[r] == J_IDLE || u_cmd.own[r] || u_cmd.parked[r]);
+    a_job_walker :
+    assert property (@(posedge clk)
+        !checking || job_state[r] == J_IDLE || walker_state[r] == R_RUN ||
+        (walker_state[r] == R_DRAIN && drain_owner[r] && u_cmd.f_fault[r] &&
+         job_state[r] == J_TOKEN_DATA));
+    a_token_data :
+    assert property (@(posedge clk)
+        !checking || job_state[r] != J_TOKEN_DATA || (u_cmd.own[r] && u_job_wr.data_due));
+  end
+`endif
+
+`ifdef SWITCH_COVER
+  // Fastest run for the covers: one greedy job with LAYER_SWITCH on each ring
+  // (P 1, N 2), and every unit, sink and bus answer in the next cycle. Ring 1
+  // is aborted once its table load is done, so that ring 0 resumes on the
+  // free units with a tag miss.
+  assume property (@(posedge clk)
+      ring_enable == '1 && ring_layer_switch == '1 && ring_head == '0 &&
+      ring_tail == {16'd1, 16'd1});
+  assume property (@(posedge clk)
+      !ring_abort[0] && ring_abort[1] == (u_cmd.run_done && u_cmd.run_sel));
+  assume property (@(posedge clk)
+      mode_choice == '0 && prompt_choice == {4'd1, 4'd1} && count_choice == {4'd2, 4'd2});
+  assume property (@(posedge clk)
+      ready_choice == '1 && beat_choice == '1 && resp_choice == '1 && unit_ready_choice == '1 &&
+      unit_done_choice == '1 && shape_done_choice && sink_choice == '1 && weight_choice == 3'b110);
+`endif
+
+  // A save, the swap after a layer park, a table reload and a restore
+  c_save :
+  cover property (@(posedge clk)
+      checking && u_cmd.sw_bus && op_spm.valid && op_spm.ready && op_spm.op.kind == OP_SAVE);
+  c_swap :
+  cover property (@(posedge clk) checking && u_cmd.swap && u_cmd.u_sched.park_layer[u_cmd.run_sel]);
+  c_table :
+  cover property (@(posedge clk) checking && u_cmd.sw_bus && op_wld.valid && op_wld.ready);
+  c_restore :
+  cover property (@(posedge clk)
+      checking && u_cmd.sw_bus && op_spm.valid && op_spm.ready && op_spm.op.kind == OP_RESTORE);
+`endif
 
 endmodule
