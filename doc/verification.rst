@@ -924,7 +924,12 @@ tasks passed and all 31 planted bugs were caught in one ``make formal-all``
 run at two jobs (2,399 s wall, 4,725 s CPU). The eight ``sched`` tasks took
 330 s of CPU and their seven planted bugs 210 s. In the clean CI run of this tree the
 whole of ``make formal`` passed again, with 51 of 51 tasks, 31 of 31 planted
-bugs, ``formal-sim`` and ``formal-start``, in 4,586 s of CPU. The ``top`` and
+bugs, ``formal-sim`` and ``formal-start``, in 4,586 s of CPU. The five switch
+tasks (``sched`` ``swap`` and ``swap_bmc``, ``sched_cmd`` ``ops``, ``ops_bmc``
+and ``ops_cover``) and their two planted bugs came after those runs. They
+passed and were caught at two jobs in 214 s of CPU, 133 s of it in
+``ops_cover``, and the ``sched`` and ``sched_cmd`` tasks and planted bugs
+before them passed again on the changed harnesses. The ``top`` and
 ``drain`` abort tasks now run four and six steps deeper than in release 1.0,
 because an abort before the job
 starts ends it without a flush, and the planted bug that keeps the flush in
@@ -943,57 +948,64 @@ Depths are in clock cycles from reset, and induction is k-induction by
 ``smtbmc``. The divider tasks (a full equivalence check per step) and the job
 loop covers from reset are the longest jobs.
 
-===================  ========================================================================================================  ==================================
-Task group           Property                                                                                                  Depth and engine
-===================  ========================================================================================================  ==================================
-``fifo``             ``sn_fifo`` (DEPTH 4 and 3, WIDTH 3): the i-th and j-th pops carry the i-th and j-th pushed words in      Induction at 12, bounded 16, cover
-                     order, no push is taken when full, ``out_valid`` exactly when a word is held                              16, all bitwuzla
-``div_equiv``        The vector divider core equals a restoring divider at 12-bit widths, outputs of 20 and 8 bits             Induction at 12, bounded 24,
-                                                                                                                               cover, all bitwuzla
-``spill``            ``sn_spm``: no fill write, F store write or K/V store into the spill's rows while a spill read is         Induction at 3 (bitwuzla), bounded
-                     pending, apart from writes taken before the spill, which are granted ahead of its first read, no spill    12 and cover 24 (yices)
-                     done before its last read is answered, spill reads only inside the open spill
-``cmd_spill``        ``sn_cmd_layer``: no F store or F code writer and no K/V store into the spill's rows offered while a      Induction at 4 and cover 35
-                     spill is open, nothing open at the spill's take (``a_spill_take_quiet``)                                  (yices), bounded 35 (abc bmc3)
-``dma_rd``           Every R beat reaches the client of its AR in AR order (``a_route``), client beats come only from R beats  Induction at 10 (bitwuzla),
-                     and a request ends only on RLAST (``a_beat_from_r``, ``a_last_on_rlast``), at most 16 bursts between AR   bounded 22 (abc bmc3), cover 24
-                     and RLAST (``a_outstanding``), no AR beyond the beats a client asked for and exactly those once its slot  (yices)
-                     is free (``a_credit``, ``a_credit_spent``), ``err`` raised once per burst, two cycles after its first
-                     error beat, and every error beat flagged to its client (``a_err_once``, ``a_err_to_client``), idle only
-                     with nothing owed (``a_idle``)
-``dma_wr``           An AW only once all LEN+1 beats are taken (``a_aw_buffered``), W only after its AW and LEN+1 beats with   Induction at 12 (bitwuzla), cover
-                     WLAST on the last (``a_w_after_aw``, ``a_w_last``), each B reported once in the cycle after it with the   16 (yices)
-                     kind of its burst (``a_b_report``, ``a_report_after_b``), idle only once every B has returned and
-                     nothing is buffered (``a_idle``)
-``abort`` ``top``    An abort while busy, from step 12 on, is followed by ``ring.complete`` by age 19 (``a_abort_in_time``)    Bounded 38 (abc bmc3)
-``abort`` ``drain``  At every ``ring.complete`` up to step 35 that ends an abort no read or write burst is open and the        Bounded 36 (abc bmc3)
-                     status write was accepted (``a_abort_drained``), and no AW follows the status write
-                     (``a_abort_status_last``)
-``abort`` ``fetch``  ``a_abort_in_time`` with aborts in the descriptor fetch up to step 12, slave waits 1 and 2, complete by   Bounded 52 (abc bmc3)
-                     age 39
-``abort`` ``dma``    After a flush up to step 6 both idle flags are high by age 14 (``a_flush_in_time``), and each high means  Bounded 21 (abc bmc3), cover 12
-                     no read or write burst is open (``a_read_idle_empty``, ``a_write_idle_empty``), and the cover reaches a   (yices)
-                     flush with read and write bursts open in step 6
-``abort_loop``       The three abort properties, limit at age 24, with the abort in the first three cycles of a matmul,        30 steps from a simulated start
-                     attend, spill, fill or logits row                                                                         (abc bmc3), covers from reset and
-                                                                                                                               from the start (yices)
-``abort_quiet``      From reset or a flush until its unit takes an operation, no bus client of ``sn_wld``, ``sn_head`` or      Induction at 2 (bitwuzla), bounded
-                     ``sn_spm`` raises a request or a write beat                                                               10 and cover 12 (yices)
-``sched``            ``sn_cmd_sched`` with both sessions free: a boundary hands the units over exactly when the other ring     Induction at 8 without
-                     waits (``a_turns_alternate``, ``a_no_switch_alone``), the outgoing session takes no turn back while that  ``a_turn_in_time``, bounded 40
-                     ring waits and a swap goes to it (``a_next_turn_other``, ``a_swap_to_waiting``), which holds the units    (bitwuzla), cover 24 (yices)
-                     within 17 cycles of the boundary (``a_turn_in_time``), a parked context is kept and handed back as it
-                     was parked (``a_parked_ctx``, ``a_resume_ctx``), an aborted parked job stops waiting at once and never
-                     resumes
-``sched_layer``      ``sn_cmd_layer`` with LAYER_SWITCH, parks and resumes: a boundary asks only with every unit and sink      Induction at 4 (yices), bounded 36
-                     empty and every write answered (``a_bnd_idle``), issues nothing while it waits (``a_bnd_quiet``), and     (abc bmc3)
-                     layers 1 to L-1 and the final norm start only after a go, a park or a resume (``a_layer_decided``)
-``sched_cmd``        ``sn_cmd`` with both rings: turns on the real boundary wiring, a parked session's job loop state,         Bounded 36 (abc bmc3)
-                     descriptor and layer context unchanged (``a_parked_stable``), no flush after the abort of a parked job
-``sched_ring``       Both walkers and collectors with the ring arbiter: an aborted parked job asks for its status write 6      Bounded 50 (abc bmc3), cover 24
-                     cycles after the abort (``a_parked_abort_status``), completes within 27 (``a_parked_abort_time``) and     (yices)
-                     never flushes (``a_parked_abort_quiet``)
-===================  ========================================================================================================  ==================================
+=====================  ========================================================================================================  ==================================
+Task group             Property                                                                                                  Depth and engine
+=====================  ========================================================================================================  ==================================
+``fifo``               ``sn_fifo`` (DEPTH 4 and 3, WIDTH 3): the i-th and j-th pops carry the i-th and j-th pushed words in      Induction at 12, bounded 16, cover
+                       order, no push is taken when full, ``out_valid`` exactly when a word is held                              16, all bitwuzla
+``div_equiv``          The vector divider core equals a restoring divider at 12-bit widths, outputs of 20 and 8 bits             Induction at 12, bounded 24,
+                                                                                                                                 cover, all bitwuzla
+``spill``              ``sn_spm``: no fill write, F store write or K/V store into the spill's rows while a spill read is         Induction at 3 (bitwuzla), bounded
+                       pending, apart from writes taken before the spill, which are granted ahead of its first read, no spill    12 and cover 24 (yices)
+                       done before its last read is answered, spill reads only inside the open spill
+``cmd_spill``          ``sn_cmd_layer``: no F store or F code writer and no K/V store into the spill's rows offered while a      Induction at 4 and cover 35
+                       spill is open, nothing open at the spill's take (``a_spill_take_quiet``)                                  (yices), bounded 35 (abc bmc3)
+``dma_rd``             Every R beat reaches the client of its AR in AR order (``a_route``), client beats come only from R beats  Induction at 10 (bitwuzla),
+                       and a request ends only on RLAST (``a_beat_from_r``, ``a_last_on_rlast``), at most 16 bursts between AR   bounded 22 (abc bmc3), cover 24
+                       and RLAST (``a_outstanding``), no AR beyond the beats a client asked for and exactly those once its slot  (yices)
+                       is free (``a_credit``, ``a_credit_spent``), ``err`` raised once per burst, two cycles after its first
+                       error beat, and every error beat flagged to its client (``a_err_once``, ``a_err_to_client``), idle only
+                       with nothing owed (``a_idle``)
+``dma_wr``             An AW only once all LEN+1 beats are taken (``a_aw_buffered``), W only after its AW and LEN+1 beats with   Induction at 12 (bitwuzla), cover
+                       WLAST on the last (``a_w_after_aw``, ``a_w_last``), each B reported once in the cycle after it with the   16 (yices)
+                       kind of its burst (``a_b_report``, ``a_report_after_b``), idle only once every B has returned and
+                       nothing is buffered (``a_idle``)
+``abort`` ``top``      An abort while busy, from step 12 on, is followed by ``ring.complete`` by age 19 (``a_abort_in_time``)    Bounded 38 (abc bmc3)
+``abort`` ``drain``    At every ``ring.complete`` up to step 35 that ends an abort no read or write burst is open and the        Bounded 36 (abc bmc3)
+                       status write was accepted (``a_abort_drained``), and no AW follows the status write
+                       (``a_abort_status_last``)
+``abort`` ``fetch``    ``a_abort_in_time`` with aborts in the descriptor fetch up to step 12, slave waits 1 and 2, complete by   Bounded 52 (abc bmc3)
+                       age 39
+``abort`` ``dma``      After a flush up to step 6 both idle flags are high by age 14 (``a_flush_in_time``), and each high means  Bounded 21 (abc bmc3), cover 12
+                       no read or write burst is open (``a_read_idle_empty``, ``a_write_idle_empty``), and the cover reaches a   (yices)
+                       flush with read and write bursts open in step 6
+``abort_loop``         The three abort properties, limit at age 24, with the abort in the first three cycles of a matmul,        30 steps from a simulated start
+                       attend, spill, fill or logits row                                                                         (abc bmc3), covers from reset and
+                                                                                                                                 from the start (yices)
+``abort_quiet``        From reset or a flush until its unit takes an operation, no bus client of ``sn_wld``, ``sn_head`` or      Induction at 2 (bitwuzla), bounded
+                       ``sn_spm`` raises a request or a write beat                                                               10 and cover 12 (yices)
+``sched``              ``sn_cmd_sched`` with both sessions free: a boundary hands the units over exactly when the other ring     Induction at 8 without
+                       waits (``a_turns_alternate``, ``a_no_switch_alone``), the outgoing session takes no turn back while that  ``a_turn_in_time``, bounded 40
+                       ring waits and a swap goes to it (``a_next_turn_other``, ``a_swap_to_waiting``), which holds the units    (bitwuzla), cover 24 (yices)
+                       within 17 cycles of the boundary (``a_turn_in_time``), a parked context is kept and handed back as it
+                       was parked (``a_parked_ctx``, ``a_resume_ctx``), an aborted parked job stops waiting at once and never
+                       resumes
+``sched`` ``swap``     ``sn_cmd_sched`` with the sessions free as above and a weight path that fills only from an operation      Induction at 8 without
+                       offered to the loader or a tile it passes on: the panels and the tile are empty at every swap             ``a_turn_in_time``, bounded 40
+                       (``a_swap_empty``)                                                                                        (bitwuzla)
+``sched_layer``        ``sn_cmd_layer`` with LAYER_SWITCH, parks and resumes: a boundary asks only with every unit and sink      Induction at 4 (yices), bounded 36
+                       empty and every write answered (``a_bnd_idle``), issues nothing while it waits (``a_bnd_quiet``), and     (abc bmc3)
+                       layers 1 to L-1 and the final norm start only after a go, a park or a resume (``a_layer_decided``)
+``sched_cmd``          ``sn_cmd`` with both rings: turns on the real boundary wiring, a parked session's job loop state,         Bounded 36 (abc bmc3)
+                       descriptor and layer context unchanged (``a_parked_stable``), no flush after the abort of a parked job
+``sched_cmd`` ``ops``  ``sn_cmd`` with both rings and ``sn_cmd_layer`` as built: from the park to the resume the sequencer       Induction at 4 (yices), bounded 24
+                       offers no operation and only the switch's OP_TBL_JOB to wld and OP_SAVE or OP_RESTORE to spm go out       (abc bmc3), cover 100 of the
+                       (``a_switch_ops_only``, ``a_switch_wld_kind``, ``a_switch_spm_kind``, ``a_save_restore_in_switch``), and  fastest run (yices)
+                       ``a_swap_empty`` on the weight path of these operations
+``sched_ring``         Both walkers and collectors with the ring arbiter: an aborted parked job asks for its status write 6      Bounded 50 (abc bmc3), cover 24
+                       cycles after the abort (``a_parked_abort_status``), completes within 27 (``a_parked_abort_time``) and     (yices)
+                       never flushes (``a_parked_abort_quiet``)
+=====================  ========================================================================================================  ==================================
 
 The divider core of ``sn_rnd`` is used as built with narrowed parameters and
 one lane, because the lanes share only the per-vector divisor state. The
@@ -1019,6 +1031,15 @@ With a limit of 16 the bounded task fails. The induction leaves
 state, and the bounded task of depth 40 checks it for every boundary up to
 step 23 (the first can come in step 3).
 
+``sched`` ``swap`` runs the same harness with a weight path in place of the
+free drain flags. The path fills only from an operation offered to the loader
+(the switch's table load, or a table load or matmul of the running job) and
+from the tiles the loader passes on, and it may keep its content for any
+time. The empty flags are registered and low while an operation is offered,
+as ``sn_wld`` and ``sn_tmx`` build them. The session model offers operations
+only while the switch is idle, so this task takes ``a_switch_ops_only`` as
+given and checks the drain.
+
 ``sched_layer`` runs ``sn_cmd_layer`` as ``cmd_spill`` does and reuses its
 tracker and invariants. LAYER_SWITCH holds still for the proof, the
 scheduler answers go or park, and a resume comes only to an idle sequencer
@@ -1037,6 +1058,29 @@ ring holds the units from step 27, so 36 steps hold a park, a whole switch
 and the start of the other session's turn. An abort in the very cycle in
 which the free units go to the parked job counts as an abort of the running
 job and flushes, as ``sn_cmd_fault`` intends, so the harness leaves it out.
+
+``sched_cmd`` ``ops`` keeps ``sn_cmd_layer`` as built, so the operations on the
+bus are the sequencer's own. The cut job shape gives the one layer of every
+descriptor, and each ring has its own image, so a switch misses the table tag
+and reloads the tables. The epilogue sinks answer the matmuls they receive, and
+the weight path is the model of ``sched`` ``swap``, fed by the op bus of
+``sn_cmd``. With the layer as built even the fastest job reaches its layer
+boundary only in step 58, so a bounded run with free inputs does not reach a
+switch and the properties rest on the induction. Its invariants state that the
+switch runs only for a parked session that holds the units, that the layer
+sequencer runs only the table load or the run of the owner's job, that a parked
+job waits in the state of its boundary kind, that a job loop is busy only while
+its walker is in ``R_RUN`` (or ends a token write after a fault) and its
+session owns the units or is parked, and that the weight path is empty from the
+drain to the swap. They name the state encodings of ``sn_cmd_sched``,
+``sn_cmd_layer``, ``sn_cmd_job`` and ``sn_cmd_ring`` and must follow the RTL.
+``ops_bmc`` runs 24 steps without the invariants, enough for the first table
+load of each ring. ``ops_cover`` fixes every choice to its fastest value (a
+greedy job with LAYER_SWITCH on each ring, P 1, N 2, every answer in the next
+cycle, and ring 1 aborted once its tables are loaded). Ring 0 parks in step 58,
+its save is taken in step 62 and ring 1 takes the units in step 67. Ring 0 then
+resumes on the free units with a table reload in step 81 and a restore in step
+83.
 
 ``sched_ring`` runs both walkers, their collectors and ``sn_cmd_ring_arb``
 wired as in ``sn_cmd``. Ownership, start grants, job ends, unit faults and bad
@@ -1061,6 +1105,9 @@ specification. ``make unit UNIT=cmd`` and ten ``pair_`` tests (the parked,
 waiting and restore aborts, a start while parked, ring 1 switching at step
 ends only, sliding cached jobs, rings of three jobs and a save fault) passed
 with these assertions.
+The switch properties of ``swap`` and ``ops`` (``a_switch_ops_only`` with its
+three kind checks and ``a_swap_empty``) are assertions of ``sn_cmd_chk`` as
+well.
 
 Spill rules
 ~~~~~~~~~~~
@@ -1217,41 +1264,43 @@ Each row of ``dv/formal/planted.tsv`` is a deliberate test bug applied to a
 copy of the tree, never a switch in the product, and must make its task fail
 with the property and step below.
 
-=================  =======================  =============================================  =====================================
-Row                Task                     Bug                                            Fails on
-=================  =======================  =============================================  =====================================
-``fifo-1``         ``fifo`` ``prove_d4``    Push taken when full                           ``a_no_push_full``, step 6
-``fifo-2``         ``fifo`` ``bmc_d3``      Pointers wrap at a power of two                ``a_first_pop``, step 6
-``spill-1``        ``spill`` ``bmc``        Spill done at its last issue, reads in flight  ``a_done_after_reads``, step 10
-``spill-2``        ``spill`` ``bmc``        Fill writes also during a spill                ``a_fill_excluded``, step 3
-``spill-3``        ``spill`` ``bmc``        Spill read overtakes a held F store write      ``a_f_store_before_reads``, step 6
-``spill-4``        ``spill`` ``bmc``        Spill read overtakes a held K/V store          ``a_kv_store_before_reads``, step 6
-``cmd_spill-1``    ``cmd_spill_bmc``        The FFN norm does not wait for the spills      ``a_f_store_outside_spill``, step 34
-``cmd_spill-2``    ``cmd_spill_bmc``        The K/V phase repeats after its last block     ``a_kv_store_outside_spill``, step 22
-``dma_rd-1``       ``dma_rd`` ``bmc``       Beats follow the grant, not the burst record   ``a_route``
-``dma_rd-2``       ``dma_rd`` ``bmc``       Request end on every beat of its last burst    ``a_last_on_rlast``
-``dma_rd-3``       ``dma_rd`` ``bmc``       One burst too many after an exact fill         ``a_slot``
-``dma_rd-4``       ``dma_rd`` ``bmc``       Burst queue one deeper than the limit          ``a_queue_ptr``
-``dma_rd-5``       ``dma_rd`` ``bmc``       Errors on drained beats dropped                ``a_err_once``
-``dma_wr-1``       ``dma_wr`` ``prove``     Burst queued one beat early                    ``a_buffer``
-``dma_wr-2``       ``dma_wr`` ``prove``     WLAST one beat early                           ``a_w_open``
-``dma_wr-3``       ``dma_wr`` ``prove``     W released before the AW handshake             ``a_w_open``
-``dma_wr-4``       ``dma_wr`` ``prove``     Token write responses not reported             ``a_b_report``
-``dma_wr-5``       ``dma_wr`` ``prove``     Idle with B responses outstanding              ``a_idle``
-``abort-1``        ``abort`` ``top``        The flush is never issued                      Step 34
-``abort-2``        ``abort`` ``dma``        ``wr_idle`` ignores the write path             Step 7
-``abort-3``        ``abort`` ``drain``      Completion without the status response         Step 18
-``abort-4``        ``abort_loop`` ``fill``  Collector disarmed once the job starts         ``a_abort_in_time``, step 147
-``abort-5``        ``abort_loop`` ``fill``  Drained read bursts never leave the queue      ``a_abort_in_time``, step 147
-``abort_quiet-1``  ``abort_quiet`` ``bmc``  Head fetch requests survive the flush          ``a_head_quiet``, step 5
-``sched-1``        ``sched`` ``bmc``        A parked job of the other ring is not waiting  ``a_turns_alternate``, step 9
-``sched-2``        ``sched`` ``bmc``        A step-end switch turns back after the drain   ``a_next_turn_other``, step 7
-``sched-3``        ``sched_layer`` ``bmc``  No boundary before the final norm              ``a_layer_decided``, step 34
-``sched-4``        ``sched_layer`` ``bmc``  Boundary asked before the layer is idle        ``a_bnd_idle``, step 34
-``sched-5``        ``sched_cmd`` ``bmc``    Every job loop sees the shared run end         ``a_parked_stable``, step 30
-``sched-6``        ``sched_ring`` ``bmc``   A walker without the units ignores its abort   ``a_parked_abort_status``, step 17
-``sched-7``        ``sched`` ``bmc``        Resume context read by the incoming ring       ``a_resume_ctx``, step 8
-=================  =======================  =============================================  =====================================
+=================  =========================  =============================================  =====================================
+Row                Task                       Bug                                            Fails on
+=================  =========================  =============================================  =====================================
+``fifo-1``         ``fifo`` ``prove_d4``      Push taken when full                           ``a_no_push_full``, step 6
+``fifo-2``         ``fifo`` ``bmc_d3``        Pointers wrap at a power of two                ``a_first_pop``, step 6
+``spill-1``        ``spill`` ``bmc``          Spill done at its last issue, reads in flight  ``a_done_after_reads``, step 10
+``spill-2``        ``spill`` ``bmc``          Fill writes also during a spill                ``a_fill_excluded``, step 3
+``spill-3``        ``spill`` ``bmc``          Spill read overtakes a held F store write      ``a_f_store_before_reads``, step 6
+``spill-4``        ``spill`` ``bmc``          Spill read overtakes a held K/V store          ``a_kv_store_before_reads``, step 6
+``cmd_spill-1``    ``cmd_spill_bmc``          The FFN norm does not wait for the spills      ``a_f_store_outside_spill``, step 34
+``cmd_spill-2``    ``cmd_spill_bmc``          The K/V phase repeats after its last block     ``a_kv_store_outside_spill``, step 22
+``dma_rd-1``       ``dma_rd`` ``bmc``         Beats follow the grant, not the burst record   ``a_route``
+``dma_rd-2``       ``dma_rd`` ``bmc``         Request end on every beat of its last burst    ``a_last_on_rlast``
+``dma_rd-3``       ``dma_rd`` ``bmc``         One burst too many after an exact fill         ``a_slot``
+``dma_rd-4``       ``dma_rd`` ``bmc``         Burst queue one deeper than the limit          ``a_queue_ptr``
+``dma_rd-5``       ``dma_rd`` ``bmc``         Errors on drained beats dropped                ``a_err_once``
+``dma_wr-1``       ``dma_wr`` ``prove``       Burst queued one beat early                    ``a_buffer``
+``dma_wr-2``       ``dma_wr`` ``prove``       WLAST one beat early                           ``a_w_open``
+``dma_wr-3``       ``dma_wr`` ``prove``       W released before the AW handshake             ``a_w_open``
+``dma_wr-4``       ``dma_wr`` ``prove``       Token write responses not reported             ``a_b_report``
+``dma_wr-5``       ``dma_wr`` ``prove``       Idle with B responses outstanding              ``a_idle``
+``abort-1``        ``abort`` ``top``          The flush is never issued                      Step 34
+``abort-2``        ``abort`` ``dma``          ``wr_idle`` ignores the write path             Step 7
+``abort-3``        ``abort`` ``drain``        Completion without the status response         Step 18
+``abort-4``        ``abort_loop`` ``fill``    Collector disarmed once the job starts         ``a_abort_in_time``, step 147
+``abort-5``        ``abort_loop`` ``fill``    Drained read bursts never leave the queue      ``a_abort_in_time``, step 147
+``abort_quiet-1``  ``abort_quiet`` ``bmc``    Head fetch requests survive the flush          ``a_head_quiet``, step 5
+``sched-1``        ``sched`` ``bmc``          A parked job of the other ring is not waiting  ``a_turns_alternate``, step 9
+``sched-2``        ``sched`` ``bmc``          A step-end switch turns back after the drain   ``a_next_turn_other``, step 7
+``sched-3``        ``sched_layer`` ``bmc``    No boundary before the final norm              ``a_layer_decided``, step 34
+``sched-4``        ``sched_layer`` ``bmc``    Boundary asked before the layer is idle        ``a_bnd_idle``, step 34
+``sched-5``        ``sched_cmd`` ``bmc``      Every job loop sees the shared run end         ``a_parked_stable``, step 30
+``sched-6``        ``sched_ring`` ``bmc``     A walker without the units ignores its abort   ``a_parked_abort_status``, step 17
+``sched-7``        ``sched`` ``bmc``          Resume context read by the incoming ring       ``a_resume_ctx``, step 8
+``sched-8``        ``sched_cmd`` ``ops_bmc``  A started job also runs the resume steps       ``a_switch_ops_only``, step 12
+``sched-9``        ``sched`` ``swap_bmc``     The drain waits for the bus alone              ``a_swap_empty``, step 7
+=================  =========================  =============================================  =====================================
 
 In simulation, ``cmd_spill-1`` with ``a_ffn_after_spill`` removed stops every
 ``kv_spill_ffn`` test on ``a_f_store_outside_spill``, while the
@@ -2320,11 +2369,17 @@ concurrent assertions checked in every simulation that contains ``sn_cmd``.
 The ``sched`` tasks prove the turn rules on ``sn_cmd_sched`` alone by
 induction, and ``sched_cmd`` checks ``a_parked_stable`` on the whole of
 ``sn_cmd`` to a depth of 36 only, with a bus that answers in one cycle and
-restricted descriptors (Formal, Properties and depths). ``a_switch_ops_only``
-and ``a_swap_empty`` have no formal task, so they hold only for the traffic of
-the tests. The cycle limits of the hand-over and of the parked abort are proved
-only for the answer times of their harnesses, and in simulation the abort
-rests on the 2,000-cycle check of ``sn_cmd_abort_chk``.
+restricted descriptors (Formal, Properties and depths). ``sched_cmd`` ``ops``
+proves ``a_switch_ops_only`` and ``a_swap_empty`` on the whole of ``sn_cmd`` by
+induction, with the same bus and descriptors, one layer, units that never
+fault and a model of the weight path flags, whose match with ``sn_wld`` and
+``sn_tmx`` rests on ``sn_wld_chk`` and ``sn_tmx_chk`` in simulation. No bounded
+run with free inputs reaches a switch there, so the only planted bug that its
+bounded task can show runs the switch at the start of a job, and a drain that
+ignores the weight path shows only in ``sched`` ``swap_bmc``, on
+``sn_cmd_sched`` alone. The cycle limits of the hand-over and of the parked
+abort are proved only for the answer times of their harnesses, and in
+simulation the abort rests on the 2,000-cycle check of ``sn_cmd_abort_chk``.
 
 Prefill switch margin
 ~~~~~~~~~~~~~~~~~~~~~
