@@ -51,6 +51,7 @@ module dma_rd_formal
       .req_ready(req_ready),
       .req_addr(req_addr),
       .req_words(req_words),
+      .req_src({CLIENTS{SRC_SHARED}}),
       .ar_valid(ar_valid),
       .ar_ready(ar_ready),
       .ar_addr(ar_addr),
@@ -72,6 +73,7 @@ module dma_rd_formal
       .ring_err(),
       .err_code(),
       .err_addr(),
+      .err_src(),
       .rd_beat(),
       .idle(idle)
   );

@@ -58,6 +58,7 @@ module dma_wr_formal
       .req_ready(req_ready),
       .req_addr(req_addr),
       .req_beats(req_beats),
+      .req_src({CLIENTS{SRC_SHARED}}),
       .data_valid(data_valid),
       .data_ready(data_ready),
       .data(data),
@@ -79,11 +80,13 @@ module dma_wr_formal
       .ring_err(),
       .err_code(),
       .err_addr(),
+      .err_src(),
       .resp_token(resp_token),
       .resp_row(resp_row),
       .resp_ring(),
       .resp_last(),
       .resp_ok(resp_ok),
+      .resp_src(),
       .wr_beat(),
       .idle(idle)
   );

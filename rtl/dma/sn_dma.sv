@@ -6,6 +6,8 @@
 // one logits row, and a cmd write is a token write while sn_cmd says so. The
 // ring clients (descriptor reads and status writes of both rings) are served
 // ahead of the job clients, and their errors are merged apart onto ring_err.
+// Each request's traffic source travels with its bursts to err_src and
+// resp_src. Ring traffic is always shared.
 module sn_dma
   import sn_pkg::*;
 #(
@@ -90,6 +92,7 @@ module sn_dma
   logic [RD_CLIENTS-1:0] rd_req_ready;
   logic [RD_CLIENTS-1:0][ADDR_W-1:0] rd_req_addr;
   logic [RD_CLIENTS-1:0][DMA_WORDS_W-1:0] rd_req_words;
+  src_e [RD_CLIENTS-1:0] rd_req_src;
   logic [RD_CLIENTS-1:0] rd_data_valid;
   logic [RD_CLIENTS-1:0][BEAT_W-1:0] rd_data;
   logic [RD_CLIENTS-1:0] rd_data_last;
@@ -100,6 +103,7 @@ module sn_dma
   logic [WR_CLIENTS-1:0] wr_req_ready;
   logic [WR_CLIENTS-1:0][ADDR_W-1:0] wr_req_addr;
   logic [WR_CLIENTS-1:0][DMA_BEATS_W-1:0] wr_req_beats;
+  src_e [WR_CLIENTS-1:0] wr_req_src;
   logic [WR_CLIENTS-1:0] wr_data_valid;
   logic [WR_CLIENTS-1:0] wr_data_ready;
   logic [WR_CLIENTS-1:0][BEAT_W-1:0] wr_data;
@@ -122,6 +126,7 @@ module sn_dma
   logic rd_ring_err;
   code_e rd_err_code;
   logic [ADDR_W-1:0] rd_err_addr;
+  src_e rd_err_src;
   logic rd_unit_idle;
   logic rd_path_idle;
   logic realign_idle;
@@ -133,6 +138,7 @@ module sn_dma
   logic wr_ring_err;
   code_e wr_err_code;
   logic [ADDR_W-1:0] wr_err_addr;
+  src_e wr_err_src;
   logic wr_unit_idle;
   logic wr_path_idle;
   logic wr_ring_resp;
@@ -142,9 +148,11 @@ module sn_dma
   logic err_q;
   code_e err_code_q;
   logic [ADDR_W-1:0] err_addr_q;
+  src_e err_src_q;
   logic wr_hold_valid;
   code_e wr_hold_code;
   logic [ADDR_W-1:0] wr_hold_addr;
+  src_e wr_hold_src;
 
   // Ring error merge
   logic ring_err_q;
@@ -167,6 +175,7 @@ module sn_dma
   assign rd_req_words = {
     rd_ring.req_words, rd_spm.req_words, rd_head.req_words, rd_wld.req_words, rd_cmd.req_words
   };
+  assign rd_req_src = {SRC_SHARED, rd_spm.req_src, rd_head.req_src, rd_wld.req_src, rd_cmd.req_src};
 
   assign rd_cmd.req_ready = rd_req_ready[0];
   assign rd_cmd.data_valid = rd_data_valid[0];
@@ -201,6 +210,7 @@ module sn_dma
   assign wr_req_valid = {wr_ring.req_valid, wr_spm.req_valid, wr_head.req_valid, wr_cmd.req_valid};
   assign wr_req_addr = {wr_ring.req_addr, wr_spm.req_addr, wr_head.req_addr, wr_cmd.req_addr};
   assign wr_req_beats = {wr_ring.req_beats, wr_spm.req_beats, wr_head.req_beats, wr_cmd.req_beats};
+  assign wr_req_src = {SRC_SHARED, wr_spm.req_src, wr_head.req_src, wr_cmd.req_src};
   assign wr_data_valid = {
     wr_ring.data_valid, wr_spm.data_valid, wr_head.data_valid, wr_cmd.data_valid
   };
@@ -232,6 +242,7 @@ module sn_dma
       .req_ready(rd_req_ready),
       .req_addr(rd_req_addr),
       .req_words(rd_req_words),
+      .req_src(rd_req_src),
       .ar_valid(ar_valid),
       .ar_ready(m_axi_arready),
       .ar_addr(m_axi_araddr),
@@ -253,6 +264,7 @@ module sn_dma
       .ring_err(rd_ring_err),
       .err_code(rd_err_code),
       .err_addr(rd_err_addr),
+      .err_src(rd_err_src),
       .rd_beat(perf.rd_beat),
       .idle(rd_unit_idle)
   );
@@ -293,6 +305,7 @@ module sn_dma
       .req_ready(wr_req_ready),
       .req_addr(wr_req_addr),
       .req_beats(wr_req_beats),
+      .req_src(wr_req_src),
       .data_valid(wr_data_valid),
       .data_ready(wr_data_ready),
       .data(wr_data),
@@ -314,11 +327,13 @@ module sn_dma
       .ring_err(wr_ring_err),
       .err_code(wr_err_code),
       .err_addr(wr_err_addr),
+      .err_src(wr_err_src),
       .resp_token(ctl.resp_token),
       .resp_row(ctl.resp_row),
       .resp_ring(wr_ring_resp),
       .resp_last(ctl.resp_last),
       .resp_ok(wr_resp_ok),
+      .resp_src(ctl.resp_src),
       .wr_beat(perf.wr_beat),
       .idle(wr_unit_idle)
   );
@@ -342,8 +357,9 @@ module sn_dma
   assign m_axi_rready = rst_n;
   assign m_axi_bready = rst_n;
 
-  // IDs are not checked, and the write data_last follows from the beat count
-  assign unused_inputs = ^{m_axi_rid, m_axi_bid, wr_data_last};
+  // IDs are not checked, the write data_last follows from the beat count and
+  // ring transfers are shared traffic whatever their client says
+  assign unused_inputs = ^{m_axi_rid, m_axi_bid, wr_data_last, rd_ring.req_src, wr_ring.req_src};
 
   // Error merge. A write error that meets a read error waits one cycle in a
   // hold register, and a third error in that cycle is dropped because sn_cmd
@@ -368,29 +384,33 @@ module sn_dma
     if (rd_err) begin
       err_code_q <= rd_err_code;
       err_addr_q <= rd_err_addr;
+      err_src_q  <= rd_err_src;
       if (wr_err && !wr_hold_valid) begin
         wr_hold_code <= wr_err_code;
         wr_hold_addr <= wr_err_addr;
+        wr_hold_src  <= wr_err_src;
       end
     end else if (wr_hold_valid) begin
       err_code_q <= wr_hold_code;
       err_addr_q <= wr_hold_addr;
+      err_src_q  <= wr_hold_src;
       if (wr_err) begin
         wr_hold_code <= wr_err_code;
         wr_hold_addr <= wr_err_addr;
+        wr_hold_src  <= wr_err_src;
       end
     end else if (wr_err) begin
       err_code_q <= wr_err_code;
       err_addr_q <= wr_err_addr;
+      err_src_q  <= wr_err_src;
     end
   end
 
   assign ctl.err = err_q;
   assign ctl.err_code = err_code_q;
   assign ctl.err_addr = err_addr_q;
-  assign ctl.err_src = SRC_SHARED;
+  assign ctl.err_src = err_src_q;
   assign ctl.resp_ok = wr_resp_ok;
-  assign ctl.resp_src = SRC_SHARED;
 
   // Ring error merge, built like the one above. A read error goes first and a
   // write error of the same cycle follows one cycle later. Each ring client

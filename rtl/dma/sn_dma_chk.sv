@@ -1,4 +1,5 @@
-// Assertions for sn_dma: AXI handshakes, burst shape and client beat counts
+// Assertions for sn_dma: AXI handshakes, burst shape, client beat counts and
+// the error merge
 module sn_dma_chk
   import sn_pkg::*;
 #(
@@ -57,7 +58,17 @@ module sn_dma_chk
 
     input logic rd_err,
     input logic rd_ring_err,
+    input code_e rd_err_code,
+    input logic [ADDR_W-1:0] rd_err_addr,
+    input src_e rd_err_src,
     input logic wr_err,
+    input code_e wr_err_code,
+    input logic [ADDR_W-1:0] wr_err_addr,
+    input src_e wr_err_src,
+    input logic err_q,
+    input code_e err_code_q,
+    input logic [ADDR_W-1:0] err_addr_q,
+    input src_e err_src_q,
     input logic wr_ring_err,
     input logic wr_ring_resp,
     input logic ring_err_q,
@@ -298,6 +309,49 @@ module sn_dma_chk
 
   c_ring_err_hold :
   cover property (@(posedge clk) disable iff (!rst_n) rd_ring_err && wr_ring_err);
+
+  // Job errors leave with their own code, address and source. A write error
+  // that meets a read error comes out after it, and one that meets both a
+  // read error and a held write error is dropped.
+  typedef struct packed {
+    code_e code;
+    logic [ADDR_W-1:0] addr;
+    src_e src;
+  } report_t;
+
+  report_t rd_report;
+  report_t wr_report;
+  report_t held_report;
+  report_t due_report;
+  logic held_valid;
+
+  assign rd_report = '{code: rd_err_code, addr: rd_err_addr, src: rd_err_src};
+  assign wr_report = '{code: wr_err_code, addr: wr_err_addr, src: wr_err_src};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else if (rd_err) begin
+      due_report <= rd_report;
+      if (wr_err && !held_valid) begin
+        held_valid  <= 1'b1;
+        held_report <= wr_report;
+      end
+    end else if (held_valid) begin
+      due_report  <= held_report;
+      held_valid  <= wr_err;
+      held_report <= wr_report;
+    end else if (wr_err) begin
+      due_report <= wr_report;
+    end
+  end
+
+  a_err_report :
+  assert property (@(posedge clk) disable iff (!rst_n) err_q |->
+      ({err_code_q, err_addr_q, err_src_q} == due_report));
+
+  c_err_src_seq1 :
+  cover property (@(posedge clk) disable iff (!rst_n) err_q && (err_src_q == SRC_SEQ1));
 
   // Error responses
   c_decerr :

@@ -4,8 +4,9 @@
 // client carries the descriptor reads and its bursts go ahead of the others,
 // and its response errors come out on ring_err. Every burst leaves a record in
 // an in-order queue, so each returning beat is matched to its client and to its
-// place in the request. After a flush we keep taking R beats until that queue
-// is empty and pass none of them on.
+// place in the request, and each error to the traffic source of the request.
+// After a flush we keep taking R beats until that queue is empty and pass none
+// of them on.
 module sn_dma_rd
   import sn_pkg::*;
 #(
@@ -23,6 +24,7 @@ module sn_dma_rd
     output logic [CLIENTS-1:0] req_ready,
     input logic [CLIENTS-1:0][ADDR_W-1:0] req_addr,
     input logic [CLIENTS-1:0][DMA_WORDS_W-1:0] req_words,
+    input src_e [CLIENTS-1:0] req_src,
 
     // AXI read address
     output logic ar_valid,
@@ -52,6 +54,7 @@ module sn_dma_rd
     output logic ring_err,
     output code_e err_code,
     output logic [ADDR_W-1:0] err_addr,
+    output src_e err_src,
 
     output logic rd_beat,
     output logic idle
@@ -66,7 +69,9 @@ module sn_dma_rd
   localparam logic [BEAT_W-1:0] BUILT_BITS = BEAT_W'({(32 * BUILT_WORDS) {1'b1}});
   localparam logic [CLIENTS-1:0] RING_MASK = HAS_RING ? (CLIENTS'(1) << (CLIENTS - 1)) : '0;
 
+  // The source sits on top, so the fields below keep their bit positions
   typedef struct packed {
+    src_e src;
     logic [CLIENT_W-1:0] client;
     logic first;
     logic last;
@@ -84,6 +89,7 @@ module sn_dma_rd
   logic [CLIENTS-1:0][1:0] slot_offset;
   logic [CLIENTS-1:0] slot_extra;
   logic [CLIENTS-1:0][1:0] slot_tail;
+  src_e [CLIENTS-1:0] slot_src;
 
   logic [CLIENTS-1:0][LEN_W-1:0] slot_cap;
   logic [CLIENTS-1:0][LEN_W-1:0] slot_len;
@@ -121,6 +127,7 @@ module sn_dma_rd
   logic err_ring_q;
   code_e err_code_q;
   logic [ADDR_W-1:0] err_addr_q;
+  src_e err_src_q;
 
   // Request intake
   for (genvar c = 0; c < CLIENTS; c++) begin : g_slot
@@ -160,6 +167,7 @@ module sn_dma_rd
         slot_offset[c] <= offset;
         slot_tail[c]   <= tail;
         slot_extra[c]  <= (offset != 2'd0) && ({1'b0, offset} + {1'b0, tail} <= 3'd3);
+        slot_src[c]    <= req_src[c];
       end else if (issue && grant[c]) begin
         slot_first[c] <= 1'b0;
         slot_addr[c]  <= slot_addr[c] + BEAT_ADDR_W'(slot_len[c]);
@@ -194,6 +202,7 @@ module sn_dma_rd
 
   assign grant_len = slot_len[grant_index];
   assign grant_burst = '{
+          src: slot_src[grant_index],
           client: grant_index,
           first: slot_first[grant_index],
           last: slot_done[grant_index],
@@ -296,6 +305,7 @@ module sn_dma_rd
     if (r_valid_q) begin
       err_code_q <= r_resp_q[0] ? CODE_AXI_DECERR : CODE_AXI_SLVERR;
       err_addr_q <= {burst_head.addr, 4'h0};
+      err_src_q  <= burst_head.src;
       err_ring_q <= HAS_RING && (burst_head.client == CLIENT_W'(CLIENTS - 1));
     end
   end
@@ -304,6 +314,7 @@ module sn_dma_rd
   assign ring_err = err_q && err_ring_q;
   assign err_code = err_code_q;
   assign err_addr = err_addr_q;
+  assign err_src = err_src_q;
 
   // Flush drain
   always_ff @(posedge clk) begin

@@ -24,6 +24,7 @@ module sn_dma_rd_chk #(
     input logic [CLIENTS-1:0] req_ready,
     input logic [CLIENTS-1:0][ADDR_W-1:0] req_addr,
     input logic [CLIENTS-1:0][DMA_WORDS_W-1:0] req_words,
+    input sn_pkg::src_e [CLIENTS-1:0] req_src,
     input logic [CLIENT_W-1:0] grant_index,
     input logic [4:0] grant_len,
     input logic ar_valid,
@@ -37,6 +38,7 @@ module sn_dma_rd_chk #(
     input logic beat_last,
     input logic err,
     input logic ring_err,
+    input sn_pkg::src_e err_src,
     input logic idle
 );
 
@@ -58,13 +60,25 @@ module sn_dma_rd_chk #(
   a_bursts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) burst_count <= COUNT_W'(16));
 
-  // Bursts in AR order with their client and length
+  // Source of each client's request, kept from its handshake
+  sn_pkg::src_e [CLIENTS-1:0] request_src;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_request_src
+    always_ff @(posedge clk) begin
+      if (req_valid[c] && req_ready[c] && !flush) begin
+        request_src[c] <= req_src[c];
+      end
+    end
+  end
+
+  // Bursts in AR order with their client, source and length
   localparam int QUEUE_DEPTH = 32;
   localparam int QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int OPEN_W = 7;
   localparam int OWED_W = DMA_WORDS_W + 1;
 
   logic [CLIENT_W-1:0] issued_client[QUEUE_DEPTH];
+  sn_pkg::src_e issued_src[QUEUE_DEPTH];
   logic [3:0] taken_len[QUEUE_DEPTH];
   logic [QUEUE_AW-1:0] issue_ptr;
   logic [QUEUE_AW-1:0] take_ptr;
@@ -85,6 +99,7 @@ module sn_dma_rd_chk #(
     end else begin
       if (issue) begin
         issued_client[issue_ptr] <= grant_index;
+        issued_src[issue_ptr] <= request_src[grant_index];
         issue_ptr <= issue_ptr + QUEUE_AW'(1);
       end
       if (ar_take) begin
@@ -116,11 +131,13 @@ module sn_dma_rd_chk #(
 
   // Each beat reaches the client of the burst it answers
   logic [CLIENT_W-1:0] answer_client;
+  sn_pkg::src_e answer_src;
   logic answer_last;
 
   always_ff @(posedge clk) begin
     if (r_valid) begin
       answer_client <= issued_client[answer_ptr];
+      answer_src    <= issued_src[answer_ptr];
       answer_last   <= r_last;
     end
   end
@@ -161,6 +178,12 @@ module sn_dma_rd_chk #(
       (!(err && ring_err) && (ring_err == $past(
       answer_ring
   ))));
+
+  // Every error names the source of the request its burst came from
+  a_err_src :
+  assert property (@(posedge clk) disable iff (!rst_n) (err || ring_err) |-> (err_src == $past(
+      answer_src
+  )));
 
   // Ring bursts go first, so a ring slot never waits behind a job grant
   if (HAS_RING) begin : g_ring

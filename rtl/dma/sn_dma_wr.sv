@@ -5,10 +5,11 @@
 // so W never waits on a client. A flush drops the request, the queued bursts
 // and their data, and drains every burst whose address has been presented.
 // Bursts of token and row requests carry their kind to the response stage,
-// which reports each of their responses. With HAS_RING the highest client
-// writes single status beats, which bypass the collector through a one-beat
-// holding register and go ahead of the queued bursts on AW, so a slow job
-// client in the middle of a burst never holds them up.
+// which reports each of their responses, and every burst carries the traffic
+// source of its request for the error and response reports. With HAS_RING the
+// highest client writes single status beats, which bypass the collector
+// through a one-beat holding register and go ahead of the queued bursts on
+// AW, so a slow job client in the middle of a burst never holds them up.
 module sn_dma_wr
   import sn_pkg::*;
 #(
@@ -26,6 +27,7 @@ module sn_dma_wr
     output logic [CLIENTS-1:0] req_ready,
     input logic [CLIENTS-1:0][ADDR_W-1:0] req_addr,
     input logic [CLIENTS-1:0][DMA_BEATS_W-1:0] req_beats,
+    input src_e [CLIENTS-1:0] req_src,
     input logic [CLIENTS-1:0] data_valid,
     output logic [CLIENTS-1:0] data_ready,
     input logic [CLIENTS-1:0][BEAT_W-1:0] data,
@@ -55,6 +57,7 @@ module sn_dma_wr
     output logic ring_err,
     output code_e err_code,
     output logic [ADDR_W-1:0] err_addr,
+    output src_e err_src,
 
     // Responses to token, row and ring bursts
     output logic resp_token,
@@ -62,6 +65,7 @@ module sn_dma_wr
     output logic resp_ring,
     output logic resp_last,
     output logic resp_ok,
+    output src_e resp_src,
 
     output logic wr_beat,
     output logic idle
@@ -88,13 +92,16 @@ module sn_dma_wr
     logic last;
   } tag_t;
 
+  // Sources sit on top, so the fields below keep their bit positions
   typedef struct packed {
+    src_e src;
     logic [BEAT_ADDR_W-1:0] addr;
     logic [3:0] len;
     tag_t tag;
   } burst_t;
 
   typedef struct packed {
+    src_e src;
     logic ring;
     logic [BEAT_ADDR_W-1:0] addr;
     tag_t tag;
@@ -125,6 +132,7 @@ module sn_dma_wr
   logic [CLIENT_W-1:0] req_client;
   logic req_token_q;
   logic req_row_q;
+  src_e req_src_q;
   logic [BEAT_ADDR_W-1:0] cur_addr;
   logic [DMA_BEATS_W-1:0] cur_rem;
   logic [LEN_W-1:0] cur_count;
@@ -206,10 +214,12 @@ module sn_dma_wr
   logic ring_err_q;
   code_e err_code_q;
   logic [ADDR_W-1:0] err_addr_q;
+  src_e err_src_q;
   logic report_q;
   logic ring_report_q;
   tag_t report_tag_q;
   logic report_ok_q;
+  src_e report_src_q;
   logic wr_beat_q;
 
   // Request arbitration
@@ -282,6 +292,7 @@ module sn_dma_wr
       req_client <= accept_index;
       req_token_q <= req_token[accept_index];
       req_row_q <= req_row[accept_index];
+      req_src_q <= req_src[accept_index];
       cur_addr <= req_addr[accept_index][ADDR_W-1:4];
       cur_rem <= req_beats[accept_index];
       cur_count <= '0;
@@ -381,6 +392,7 @@ module sn_dma_wr
 
   // Collected bursts
   assign queue_in = '{
+          src: req_src_q,
           addr: cur_addr,
           len: 4'(cur_len - LEN_W'(1)),
           tag: '{token: req_token_q, row: req_row_q, last: cur_rem == DMA_BEATS_W'(cur_len)}
@@ -436,9 +448,9 @@ module sn_dma_wr
   // Bursts awaiting B, entered at the AW stage to bound what is in flight
   always_comb begin
     if (ring_load) begin
-      resp_in = '{ring: 1'b1, addr: ring_addr, tag: '0};
+      resp_in = '{src: SRC_SHARED, ring: 1'b1, addr: ring_addr, tag: '0};
     end else begin
-      resp_in = '{ring: 1'b0, addr: queue_head.addr, tag: queue_head.tag};
+      resp_in = '{src: queue_head.src, ring: 1'b0, addr: queue_head.addr, tag: queue_head.tag};
     end
   end
 
@@ -556,6 +568,7 @@ module sn_dma_wr
     if (b_valid) begin
       err_code_q <= b_resp[0] ? CODE_AXI_DECERR : CODE_AXI_SLVERR;
       err_addr_q <= {resp_head.addr, 4'h0};
+      err_src_q  <= resp_head.src;
     end
   end
 
@@ -563,6 +576,7 @@ module sn_dma_wr
   assign ring_err = ring_err_q;
   assign err_code = err_code_q;
   assign err_addr = err_addr_q;
+  assign err_src = err_src_q;
 
   // Response reports, in step with the error report
   always_ff @(posedge clk) begin
@@ -579,6 +593,7 @@ module sn_dma_wr
     if (b_valid) begin
       report_tag_q <= resp_head.tag;
       report_ok_q  <= !b_resp[1];
+      report_src_q <= resp_head.src;
     end
   end
 
@@ -587,6 +602,7 @@ module sn_dma_wr
   assign resp_ring = ring_report_q;
   assign resp_last = report_q && report_tag_q.last;
   assign resp_ok = report_ok_q;
+  assign resp_src = report_src_q;
 
   // Flush drain
   always_ff @(posedge clk) begin

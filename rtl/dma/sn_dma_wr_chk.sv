@@ -6,7 +6,7 @@ module sn_dma_wr_chk
     parameter int CLIENT_W = 2,
     parameter int PTR_W = 6,
     parameter bit HAS_RING = 1'b0,
-    localparam int QUEUE_ENTRY_W = ADDR_W - 4 + 4 + 3
+    localparam int QUEUE_ENTRY_W = 2 + ADDR_W - 4 + 4 + 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,13 +27,16 @@ module sn_dma_wr_chk
     input logic [CLIENTS-1:0][DMA_BEATS_W-1:0] req_beats,
     input logic [CLIENTS-1:0] req_token,
     input logic [CLIENTS-1:0] req_row,
+    input src_e [CLIENTS-1:0] req_src,
     input logic [CLIENT_W-1:0] accept_index,
     input logic b_valid,
     input logic resp_valid,
     input logic resp_token,
     input logic resp_row,
     input logic resp_ring,
+    input src_e resp_src,
     input logic err,
+    input src_e err_src,
     input logic ring_err,
     input logic idle,
 
@@ -225,6 +228,101 @@ module sn_dma_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       b_valid
   ) |-> ({resp_ring, resp_token, resp_row} == answered_kind));
+
+  // Source of every job burst on AW, from the job requests in the order they
+  // were taken. A flush drops every request but the one whose burst is
+  // presented on AW, which still goes out.
+  localparam int REQUESTS = 8;
+  localparam int REQUEST_AW = $clog2(REQUESTS);
+  localparam logic [CLIENTS-1:0] RING_MASK = HAS_RING ? (CLIENTS'(1) << (CLIENTS - 1)) : '0;
+
+  src_e request_src[REQUESTS];
+  int request_beats[REQUESTS];
+  logic [REQUEST_AW-1:0] request_head;
+  logic [REQUEST_AW-1:0] request_tail;
+  int request_count;
+  logic [CLIENTS-1:0] job_take;
+  logic job_burst_taken;
+  src_e taken_src[QUEUE_DEPTH];
+  src_e answered_src;
+
+  assign job_take = req_valid & req_ready & ~RING_MASK & {CLIENTS{!flush}};
+  assign job_burst_taken = aw_take && !aw_ring_q;
+
+  always_ff @(posedge clk) begin
+    int count;
+    int head_beats;
+    logic [REQUEST_AW-1:0] head;
+    logic [REQUEST_AW-1:0] tail;
+    if (!rst_n) begin
+      request_head  <= '0;
+      request_tail  <= '0;
+      request_count <= 0;
+    end else begin
+      head = request_head;
+      tail = request_tail;
+      count = request_count;
+      head_beats = request_beats[head];
+      if (job_burst_taken && count != 0) begin
+        head_beats = head_beats - (int'(aw_len[3:0]) + 1);
+        request_beats[head] <= head_beats;
+        if (head_beats <= 0) begin
+          head = head + REQUEST_AW'(1);
+          count = count - 1;
+          head_beats = request_beats[head];
+        end
+      end
+      if (flush) begin
+        if (aw_valid && !aw_ready && !aw_ring_q && count != 0) begin
+          request_beats[head] <= int'(aw_len[3:0]) + 1;
+          tail  = head + REQUEST_AW'(1);
+          count = 1;
+        end else begin
+          tail  = head;
+          count = 0;
+        end
+      end
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (job_take[c]) begin
+          request_src[tail]   <= req_src[c];
+          request_beats[tail] <= int'(req_beats[c]);
+          tail  = tail + REQUEST_AW'(1);
+          count = count + 1;
+        end
+      end
+      request_head  <= head;
+      request_tail  <= tail;
+      request_count <= count;
+    end
+  end
+
+  a_job_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_take));
+
+  a_requests_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) request_count < REQUESTS);
+
+  a_aw_request :
+  assert property (@(posedge clk) disable iff (!rst_n) job_burst_taken |->
+      (request_count != 0) && (int'(aw_len[3:0]) + 1 <= request_beats[request_head]));
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      taken_src[take_ptr] <= aw_ring_q ? SRC_SHARED : request_src[request_head];
+    end
+    if (b_valid) begin
+      answered_src <= taken_src[b_ptr];
+    end
+  end
+
+  // Errors and counted responses name the source of their burst's request
+  a_err_src :
+  assert property (@(posedge clk) disable iff (!rst_n) (err || ring_err) |->
+      (err_src == answered_src));
+
+  a_resp_src :
+  assert property (@(posedge clk) disable iff (!rst_n) (resp_token || resp_row) |->
+      (resp_src == answered_src));
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle |->
