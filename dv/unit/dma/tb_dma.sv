@@ -25,12 +25,18 @@ module tb_dma;
   // and a status write has less ahead of it. The rest is pipeline slack.
   localparam int RING_WAIT_LIMIT = 16 + 16 * 16 + 150 + 28;
 
+  // Job read clients see the read region through their own alias, (c + 1) at
+  // bit 24, so every AR burst names its client. Ring reads use alias 0.
+  localparam int ALIAS_SHIFT = 24;
+  localparam int unsigned ALIAS_MASK = (1 << ALIAS_SHIFT) - 1;
+
   typedef struct {
     int unsigned addr;
     int unsigned beat;
     int len;
     longint due;
     logic [1:0] resp;
+    src_e src;
   } burst_t;
 
   typedef struct packed {
@@ -46,6 +52,7 @@ module tb_dma;
     logic [31:0] addr;
     longint due;
     bit write;
+    src_e src;
   } err_event_t;
 
   typedef struct {
@@ -67,13 +74,22 @@ module tb_dma;
     bit token;
     bit row;
     bit flushed;
+    src_e src;
   } wr_open_t;
+
+  // Open read requests per client, in bus beats of the full address
+  typedef struct {
+    int unsigned next;
+    int unsigned stop;
+    src_e src;
+  } rd_open_t;
 
   typedef struct packed {
     logic token;
     logic row;
     logic last;
     logic ok;
+    src_e src;
   } report_t;
 
   typedef enum logic [1:0] {
@@ -141,6 +157,7 @@ module tb_dma;
   logic [RD_CLIENTS-1:0] rd_req_ready;
   logic [RD_CLIENTS-1:0][31:0] rd_req_addr;
   logic [RD_CLIENTS-1:0][DMA_WORDS_W-1:0] rd_req_words;
+  src_e [RD_CLIENTS-1:0] rd_req_src;
   logic [RD_CLIENTS-1:0] rd_data_valid;
   logic [RD_CLIENTS-1:0][127:0] rd_data;
   logic [RD_CLIENTS-1:0] rd_data_last;
@@ -150,6 +167,7 @@ module tb_dma;
   logic [WR_CLIENTS-1:0] wr_req_ready;
   logic [WR_CLIENTS-1:0][31:0] wr_req_addr;
   logic [WR_CLIENTS-1:0][DMA_BEATS_W-1:0] wr_req_beats;
+  src_e [WR_CLIENTS-1:0] wr_req_src;
   logic [WR_CLIENTS-1:0] wr_data_valid;
   logic [WR_CLIENTS-1:0] wr_data_ready;
   logic [WR_CLIENTS-1:0][127:0] wr_data;
@@ -165,15 +183,19 @@ module tb_dma;
   assign rd_cmd.req_valid = rd_req_valid[0];
   assign rd_cmd.req_addr = rd_req_addr[0];
   assign rd_cmd.req_words = rd_req_words[0];
+  assign rd_cmd.req_src = rd_req_src[0];
   assign rd_wld.req_valid = rd_req_valid[1];
   assign rd_wld.req_addr = rd_req_addr[1];
   assign rd_wld.req_words = rd_req_words[1];
+  assign rd_wld.req_src = rd_req_src[1];
   assign rd_head.req_valid = rd_req_valid[2];
   assign rd_head.req_addr = rd_req_addr[2];
   assign rd_head.req_words = rd_req_words[2];
+  assign rd_head.req_src = rd_req_src[2];
   assign rd_spm.req_valid = rd_req_valid[3];
   assign rd_spm.req_addr = rd_req_addr[3];
   assign rd_spm.req_words = rd_req_words[3];
+  assign rd_spm.req_src = rd_req_src[3];
 
   assign rd_req_ready = {rd_spm.req_ready, rd_head.req_ready, rd_wld.req_ready, rd_cmd.req_ready};
   assign rd_data_valid = {
@@ -186,6 +208,7 @@ module tb_dma;
   assign wr_cmd.req_valid = wr_req_valid[0];
   assign wr_cmd.req_addr = wr_req_addr[0];
   assign wr_cmd.req_beats = wr_req_beats[0];
+  assign wr_cmd.req_src = wr_req_src[0];
   assign wr_cmd.data_valid = wr_data_valid[0];
   assign wr_cmd.data = wr_data[0];
   assign wr_cmd.strb = wr_strb[0];
@@ -193,6 +216,7 @@ module tb_dma;
   assign wr_head.req_valid = wr_req_valid[1];
   assign wr_head.req_addr = wr_req_addr[1];
   assign wr_head.req_beats = wr_req_beats[1];
+  assign wr_head.req_src = wr_req_src[1];
   assign wr_head.data_valid = wr_data_valid[1];
   assign wr_head.data = wr_data[1];
   assign wr_head.strb = wr_strb[1];
@@ -200,6 +224,7 @@ module tb_dma;
   assign wr_spm.req_valid = wr_req_valid[2];
   assign wr_spm.req_addr = wr_req_addr[2];
   assign wr_spm.req_beats = wr_req_beats[2];
+  assign wr_spm.req_src = wr_req_src[2];
   assign wr_spm.data_valid = wr_data_valid[2];
   assign wr_spm.data = wr_data[2];
   assign wr_spm.strb = wr_strb[2];
@@ -220,9 +245,11 @@ module tb_dma;
   assign rd_ring.req_valid = ring_rd_valid;
   assign rd_ring.req_addr = ring_rd_addr;
   assign rd_ring.req_words = DMA_WORDS_W'(DESCRIPTOR_WORDS);
+  assign rd_ring.req_src = SRC_SHARED;
   assign wr_ring.req_valid = ring_wr_valid;
   assign wr_ring.req_addr = ring_wr_addr;
   assign wr_ring.req_beats = DMA_BEATS_W'(1);
+  assign wr_ring.req_src = SRC_SHARED;
   assign wr_ring.data_valid = ring_wr_data_valid;
   assign wr_ring.data = ring_wr_data;
   assign wr_ring.strb = ring_wr_strb;
@@ -290,10 +317,12 @@ module tb_dma;
   int w_index = 0;
   longint last_r_due = 0;
   longint last_b_due = 0;
-  err_event_t err_q[$];
+  err_event_t rd_err_q[$];
+  err_event_t wr_err_q[$];
   err_event_t ring_err_q[$];
   ring_resp_t ring_resp_q[$];
   wr_open_t wr_open[WR_CLIENTS][$];
+  rd_open_t rd_open[RD_CLIENTS][$];
   int unsigned ring_wr_open[$];
   report_t report_q[$];
   int token_reports = 0;
@@ -305,6 +334,27 @@ module tb_dma;
   int ring_wr_err_reports = 0;
   int ring_err_holds = 0;
   int ring_resp_failed = 0;
+
+  // Job error merge: a write error due with a read error is held for one
+  // cycle, and one due while another is held is dropped
+  bit err_held = 1'b0;
+  err_event_t held_err;
+  int err_holds = 0;
+  int err_drops = 0;
+  int rd_err_src_seen[3] = '{0, 0, 0};
+  int wr_err_src_seen[3] = '{0, 0, 0};
+  int report_src_seen[3] = '{0, 0, 0};
+
+  // Traffic sources of the requests come from a generator of their own, so
+  // the draws of the traffic are those of a run without them
+  int unsigned src_state = 32'h2545_f491;
+
+  function automatic src_e next_src();
+    src_state ^= src_state << 13;
+    src_state ^= src_state >> 17;
+    src_state ^= src_state << 5;
+    return src_e'(src_state % 3);
+  endfunction
 
   // Model knobs
   int lat_min = 1;
@@ -319,6 +369,7 @@ module tb_dma;
   int unsigned dec_lo = 0;
   int unsigned dec_hi = 0;
   err_window_t ring_windows[$];
+  err_window_t job_windows[$];
 
   // Flush and reset observation
   logic after_flush = 1'b0;
@@ -340,8 +391,35 @@ module tb_dma;
     foreach (ring_windows[i]) begin
       if (beat >= ring_windows[i].lo && beat < ring_windows[i].hi) return ring_windows[i].resp;
     end
+    foreach (job_windows[i]) begin
+      if (beat >= job_windows[i].lo && beat < job_windows[i].hi) return job_windows[i].resp;
+    end
     return 2'b00;
   endfunction
+
+  function automatic int unsigned read_beat(input int unsigned addr);
+    return ((addr & ALIAS_MASK) >> 4) % MEM_BEATS;
+  endfunction
+
+  // An AR burst of a job client answers the next beats of that client's
+  // oldest request with beats left
+  task automatic note_read(inout burst_t burst);
+    int c;
+    c = int'(burst.addr >> ALIAS_SHIFT) - 1;
+    if (c < 0) begin
+      burst.src = SRC_SHARED;
+      return;
+    end
+    if (c >= RD_CLIENTS) $fatal(1, "AR at %h outside every client alias", burst.addr);
+    if (rd_open[c].size() == 0 || rd_open[c][0].next != burst.addr >> 4)
+      $fatal(
+          1, "AR at cycle %0d for %h that no request of client %0d expects", cycle, burst.addr, c
+      );
+    burst.src = rd_open[c][0].src;
+    rd_open[c][0].next += burst.len + 1;
+    if (rd_open[c][0].next > rd_open[c][0].stop) $fatal(1, "read burst runs past its request");
+    if (rd_open[c][0].next == rd_open[c][0].stop) void'(rd_open[c].pop_front());
+  endtask
 
   function automatic bit is_ring(input int unsigned beat);
     return beat >= RING_WR_BEAT;
@@ -357,7 +435,7 @@ module tb_dma;
 
   // A write response must answer the next burst of its client's oldest open
   // request. Requests cut short by a flush are skipped.
-  task automatic note_response(input burst_t burst);
+  task automatic note_response(input burst_t burst, output src_e src);
     int c;
     report_t report;
     c = (burst.beat - WR_BASE_BEAT) / WR_REGION_BEATS;
@@ -374,6 +452,8 @@ module tb_dma;
       );
     wr_open[c][0].next += burst.len + 1;
     if (wr_open[c][0].next > wr_open[c][0].stop) $fatal(1, "burst runs past its request");
+    src = wr_open[c][0].src;
+    report.src = src;
     report.token = wr_open[c][0].token;
     report.row = wr_open[c][0].row;
     report.last = (wr_open[c][0].next == wr_open[c][0].stop);
@@ -392,7 +472,7 @@ module tb_dma;
     ring_resp_q.push_back('{due: cycle + 1, ok: !burst.resp[1]});
     if (burst.resp[1]) begin
       ring_err_q.push_back('{code: code_for(burst.resp), addr: burst.addr, due: cycle + 2,
-                           write: 1'b1});
+                           write: 1'b1, src: SRC_SHARED});
     end
   endtask
 
@@ -419,6 +499,7 @@ module tb_dma;
       b_q.delete();
       report_q.delete();
       for (int c = 0; c < WR_CLIENTS; c++) wr_open[c].delete();
+      for (int c = 0; c < RD_CLIENTS; c++) rd_open[c].delete();
       ring_wr_open.delete();
       r_index = 0;
       r_err_seen = 1'b0;
@@ -434,13 +515,23 @@ module tb_dma;
       // Read address
       if (arvalid && arready) begin
         burst.addr = araddr;
-        burst.beat = (araddr >> 4) % MEM_BEATS;
+        burst.beat = read_beat(araddr);
         burst.len  = int'(arlen);
         burst.due  = cycle + latency();
         if (burst.due < last_r_due) burst.due = last_r_due;
         last_r_due = burst.due;
         burst.resp = 2'b00;
+        note_read(burst);
         ar_q.push_back(burst);
+      end
+
+      // A flush leaves only the burst that waits on AR, if there is one
+      if (flush_q) begin
+        for (int c = 0; c < RD_CLIENTS; c++) begin
+          int keep;
+          keep = int'(arvalid && !arready && (araddr >> ALIAS_SHIFT) == c + 1);
+          while (rd_open[c].size() > keep) void'(rd_open[c].pop_back());
+        end
       end
       arready <= chance(ar_ready_pct);
 
@@ -449,12 +540,12 @@ module tb_dma;
         r_beats++;
         // Only the first error beat of a burst is reported, three cycles on
         if (rresp[1] && !r_err_seen) begin
-          if (is_ring(ar_q[0].beat)) begin
+          if ((ar_q[0].addr >> ALIAS_SHIFT) == 0) begin
             ring_err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr, due: cycle + 3,
-                                 write: 1'b0});
+                                 write: 1'b0, src: SRC_SHARED});
           end else begin
-            err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr, due: cycle + 3,
-                            write: 1'b0});
+            rd_err_q.push_back('{code: code_for(rresp), addr: ar_q[0].addr, due: cycle + 3,
+                               write: 1'b0, src: ar_q[0].src});
           end
         end
         r_err_seen = r_err_seen || rresp[1];
@@ -486,6 +577,7 @@ module tb_dma;
         burst.len  = int'(awlen);
         burst.due  = 0;
         burst.resp = 2'b00;
+        burst.src  = SRC_SHARED;
         for (int i = 0; i <= burst.len; i++) begin
           if (burst.resp == 2'b00) burst.resp = resp_for((burst.beat + i) % MEM_BEATS);
         end
@@ -521,11 +613,12 @@ module tb_dma;
         if (is_ring(burst.beat)) begin
           note_ring_response(burst);
         end else begin
+          src_e src;
+          note_response(burst, src);
           if (burst.resp[1]) begin
-            err_q.push_back('{code: code_for(burst.resp), addr: burst.addr, due: cycle + 2,
-                            write: 1'b1});
+            wr_err_q.push_back('{code: code_for(burst.resp), addr: burst.addr, due: cycle + 2,
+                               write: 1'b1, src: src});
           end
-          note_response(burst);
         end
       end
       if (!bvalid || bready) begin
@@ -545,7 +638,9 @@ module tb_dma;
     cycle <= cycle + 1;
     if (cycle > CYCLE_LIMIT) $fatal(1, "cycle limit");
     if (!rst_n) begin
-      err_q.delete();
+      rd_err_q.delete();
+      wr_err_q.delete();
+      err_held = 1'b0;
       ring_err_q.delete();
       ring_resp_q.delete();
       after_flush <= 1'b0;
@@ -554,19 +649,53 @@ module tb_dma;
       perf_r_beats = 0;
       perf_w_beats = 0;
     end else begin
-      if (ctl.err) begin
-        if (err_q.size() == 0) $fatal(1, "unexpected err at cycle %0d", cycle);
-        expected = err_q.pop_front();
-        if (ctl.err_code != expected.code || ctl.err_addr != expected.addr ||
-            cycle != expected.due) begin
-          $fatal(1, "err mismatch at cycle %0d: got %0d %h, expected %0d %h due %0d", cycle,
-                 ctl.err_code, ctl.err_addr, expected.code, expected.addr, expected.due);
+      // Job errors due in this cycle, through the merge
+      begin
+        bit read_due;
+        bit write_due;
+        bit want;
+        err_event_t read_err;
+        err_event_t write_err;
+        read_due  = rd_err_q.size() != 0 && rd_err_q[0].due == cycle;
+        write_due = wr_err_q.size() != 0 && wr_err_q[0].due == cycle;
+        if (read_due) read_err = rd_err_q.pop_front();
+        if (write_due) write_err = wr_err_q.pop_front();
+        want = 1'b1;
+        if (read_due) begin
+          expected = read_err;
+          if (write_due && !err_held) begin
+            held_err = write_err;
+            err_held = 1'b1;
+            err_holds++;
+          end else if (write_due) begin
+            err_drops++;
+          end
+        end else if (err_held) begin
+          expected = held_err;
+          err_held = write_due;
+          if (write_due) held_err = write_err;
+        end else if (write_due) begin
+          expected = write_err;
+        end else begin
+          want = 1'b0;
         end
-        checks++;
-        job_err_reports++;
+        if (ctl.err != want) $fatal(1, "err is %b at cycle %0d, expected %b", ctl.err, cycle, want);
+        if (want) begin
+          if (ctl.err_code != expected.code || ctl.err_addr != expected.addr ||
+              ctl.err_src != expected.src) begin
+            $fatal(1, "err mismatch at cycle %0d: got %0d %h %s, expected %0d %h %s due %0d",
+                   cycle, ctl.err_code, ctl.err_addr, ctl.err_src.name(), expected.code,
+                   expected.addr, expected.src.name(), expected.due);
+          end
+          if (expected.write) wr_err_src_seen[expected.src]++;
+          else rd_err_src_seen[expected.src]++;
+          checks++;
+          job_err_reports++;
+        end
       end
-      if (err_q.size() != 0 && err_q[0].due < cycle) begin
-        $fatal(1, "err due at cycle %0d never came", err_q[0].due);
+      if ((rd_err_q.size() != 0 && rd_err_q[0].due < cycle) ||
+          (wr_err_q.size() != 0 && wr_err_q[0].due < cycle)) begin
+        $fatal(1, "err due before cycle %0d never came", cycle);
       end
 
       // Ring errors. A read error due in this cycle goes first, and a write
@@ -625,10 +754,12 @@ module tb_dma;
         report_t want;
         if (report_q.size() == 0) $fatal(1, "response report without a response at %0d", cycle);
         want = report_q.pop_front();
-        if ({ctl.resp_token, ctl.resp_row, ctl.resp_last, ctl.resp_ok} != want) begin
-          $fatal(1, "report %b%b%b%b at cycle %0d, want %b", ctl.resp_token, ctl.resp_row,
-                 ctl.resp_last, ctl.resp_ok, cycle, want);
+        if ({ctl.resp_token, ctl.resp_row, ctl.resp_last, ctl.resp_ok, ctl.resp_src} != want) begin
+          $fatal(1, "report %b%b%b%b %s at cycle %0d, want %b%b%b%b %s", ctl.resp_token,
+                 ctl.resp_row, ctl.resp_last, ctl.resp_ok, ctl.resp_src.name(), cycle, want.token,
+                 want.row, want.last, want.ok, want.src.name());
         end
+        report_src_seen[want.src]++;
         token_reports += int'(want.token);
         row_reports += int'(want.row);
         row_last_reports += int'(want.row && want.last);
@@ -699,7 +830,7 @@ module tb_dma;
         j = 4 * k + w;
         if (j < words) begin
           byte_addr = addr + 4 * j;
-          beat = (byte_addr >> 4) % MEM_BEATS;
+          beat = read_beat(byte_addr);
           e.data[32*w+:32] = mem[beat][32*((byte_addr>>2)%4)+:32];
           if (resp_for(beat) != 2'b00) e.err = 1'b1;
         end
@@ -709,7 +840,7 @@ module tb_dma;
     end
   endtask
 
-  task automatic pick_read(output int unsigned addr, output int unsigned words);
+  task automatic pick_read(input int c, output int unsigned addr, output int unsigned words);
     int unsigned page;
     if (rd_fixed_words != 0) begin
       words = rd_fixed_words;
@@ -725,6 +856,9 @@ module tb_dma;
       addr = 4 * $urandom_range((RD_BYTES - 4 * words) / 4, 0);
     end
     if (addr + 4 * words > RD_BYTES) addr = RD_BYTES - 4 * words;
+    addr &= ALIAS_MASK;
+    if (addr + 4 * words > ALIAS_MASK + 1) addr = ALIAS_MASK + 1 - 4 * words;
+    addr |= (c + 1) << ALIAS_SHIFT;
   endtask
 
   // Client drivers and read data checks
@@ -786,6 +920,9 @@ module tb_dma;
       for (int c = 0; c < RD_CLIENTS; c++) begin
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           expect_read(c, rd_req_addr[c], rd_req_words[c]);
+          rd_open[c].push_back('{next: rd_req_addr[c] >> 4,
+                               stop: ((rd_req_addr[c] + 4 * rd_req_words[c] - 1) >> 4) + 1,
+                               src: rd_req_src[c]});
           if (rd_first_take < 0) rd_first_take = cycle;
           rd_req_valid[c] <= 1'b0;
           rd_gap[c] = $urandom_range(rd_gap_max, 0);
@@ -793,10 +930,11 @@ module tb_dma;
           if (rd_gap[c] > 0) begin
             rd_gap[c]--;
           end else begin
-            pick_read(addr, words);
+            pick_read(c, addr, words);
             rd_req_valid[c] <= 1'b1;
             rd_req_addr[c]  <= addr;
             rd_req_words[c] <= DMA_WORDS_W'(words);
+            rd_req_src[c]   <= next_src();
             rd_left[c]--;
           end
         end
@@ -824,6 +962,7 @@ module tb_dma;
               wr_req_valid[c] <= 1'b1;
               wr_req_addr[c]  <= addr;
               wr_req_beats[c] <= DMA_BEATS_W'(beats);
+              wr_req_src[c]   <= next_src();
               wr_left[c]--;
               wr_state[c] = WR_REQ;
             end
@@ -835,7 +974,8 @@ module tb_dma;
               wr_beat_addr[c]  = wr_req_addr[c] >> 4;
               wr_open[c].push_back('{next: wr_beat_addr[c],
                                    stop: wr_beat_addr[c] + wr_beats_left[c],
-                                   token: (c == 0) && wr_token_q, row: (c == 1), flushed: 1'b0});
+                                   token: (c == 0) && wr_token_q, row: (c == 1), flushed: 1'b0,
+                                   src: wr_req_src[c]});
               if (wr_first_take < 0) wr_first_take = cycle;
               wr_state[c] = WR_DATA;
             end
@@ -1063,7 +1203,8 @@ module tb_dma;
       if (waited > PHASE_LIMIT) $fatal(1, "%s: no progress", name);
     end
     repeat (4) @(posedge clk);
-    if (!all_quiet() || err_q.size() != 0 || ring_err_q.size() != 0) begin
+    if (!all_quiet() || rd_err_q.size() != 0 || wr_err_q.size() != 0 || err_held ||
+        ring_err_q.size() != 0) begin
       $fatal(1, "%s: not quiet at the end", name);
     end
   endtask
@@ -1581,6 +1722,52 @@ module tb_dma;
     check_memory("ring after reset");
     if (ring_rd_done != 10 || ring_wr_done != 10) $fatal(1, "ring after reset: transfers lost");
     $display("ring after reset: done at cycle %0d", cycle);
+
+    // Traffic sources on errors and reports. First sparse error windows in
+    // the read region and in every write region, then short requests whose
+    // every beat fails, so read and write errors meet in the merge and some
+    // write errors are dropped.
+    begin
+      set_bus(1, 40, 90, 90);
+      wr_token_pct = 50;
+      job_windows.delete();
+      job_windows.push_back('{lo: 200, hi: 600, resp: 2'b10});
+      job_windows.push_back('{lo: 3000, hi: 3200, resp: 2'b11});
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        int unsigned base;
+        base = WR_BASE_BEAT + c * WR_REGION_BEATS;
+        job_windows.push_back('{lo: base + 500, hi: base + 900, resp: 2'b10});
+        job_windows.push_back('{lo: base + 2500, hi: base + 2700, resp: 2'b11});
+      end
+      clear_reports();
+      run_phase("tagged errors", 60, 40);
+
+      set_bus(1, 20, 100, 100);
+      job_windows.delete();
+      job_windows.push_back('{lo: 0, hi: RD_BYTES / 16, resp: 2'b10});
+      job_windows.push_back('{lo: WR_BASE_BEAT, hi: WR_BASE_BEAT + WR_REGION_BEATS, resp: 2'b11
+                            });
+      job_windows.push_back('{lo: WR_BASE_BEAT + WR_REGION_BEATS, hi: RING_WR_BEAT, resp: 2'b10
+                            });
+      rd_short_pct   = 100;
+      wr_fixed_beats = 1;
+      run_phase("every job beat failing", 60, 60);
+      job_windows.delete();
+      rd_short_pct   = 30;
+      wr_fixed_beats = 0;
+      wr_token_pct   = 30;
+
+      $display("sources of read errors %0d/%0d/%0d, write errors %0d/%0d/%0d, reports %0d/%0d/%0d",
+               rd_err_src_seen[SRC_SHARED], rd_err_src_seen[SRC_SEQ0], rd_err_src_seen[SRC_SEQ1],
+               wr_err_src_seen[SRC_SHARED], wr_err_src_seen[SRC_SEQ0], wr_err_src_seen[SRC_SEQ1],
+               report_src_seen[SRC_SHARED], report_src_seen[SRC_SEQ0], report_src_seen[SRC_SEQ1]);
+      $display("write errors held behind a read error %0d, dropped %0d", err_holds, err_drops);
+      for (int src = 0; src < 3; src++) begin
+        if (rd_err_src_seen[src] == 0 || wr_err_src_seen[src] == 0 || report_src_seen[src] == 0)
+          $fatal(1, "no read error, write error or report from source %0d", src);
+      end
+      if (err_holds == 0 || err_drops == 0) $fatal(1, "read and write errors never met");
+    end
     check_perf("end");
 
     $display("%0d checks", checks);
