@@ -122,9 +122,11 @@ module sn_spm #(
   logic spill_dma_rd_valid;
   logic [ADDR_W-1:0] spill_dma_rd_addr;
   logic [DMA_WORDS_W-1:0] spill_dma_rd_words;
+  src_e spill_dma_rd_src;
   logic spill_dma_wr_valid;
   logic [ADDR_W-1:0] spill_dma_wr_addr;
   logic [DMA_BEATS_W-1:0] spill_dma_wr_beats;
+  src_e spill_dma_wr_src;
   logic spill_dma_wr_data_valid;
   logic [BEAT_W-1:0] spill_dma_wr_data;
   logic [BEAT_BYTES-1:0] spill_dma_wr_strb;
@@ -138,6 +140,7 @@ module sn_spm #(
       .rst_n(rst_n),
       .flush(flush),
       .kv_base(job.job.kv_base),
+      .kv_base1(job.job.kv_base1),
       .context_rows(job.job.c),
       .heads(job.job.heads),
       .op_valid(spill_op_valid),
@@ -161,6 +164,7 @@ module sn_spm #(
       .dma_rd_ready(dma_rd.req_ready),
       .dma_rd_addr(spill_dma_rd_addr),
       .dma_rd_words(spill_dma_rd_words),
+      .dma_rd_src(spill_dma_rd_src),
       .dma_data_valid(dma_rd.data_valid),
       .dma_data(dma_rd.data),
       .dma_data_err(dma_rd.data_err),
@@ -168,6 +172,7 @@ module sn_spm #(
       .dma_wr_ready(dma_wr.req_ready),
       .dma_wr_addr(spill_dma_wr_addr),
       .dma_wr_beats(spill_dma_wr_beats),
+      .dma_wr_src(spill_dma_wr_src),
       .dma_wr_data_valid(spill_dma_wr_data_valid),
       .dma_wr_data_ready(dma_wr.data_ready),
       .dma_wr_data(spill_dma_wr_data),
@@ -214,9 +219,11 @@ module sn_spm #(
       .spill_rd_valid(spill_dma_rd_valid),
       .spill_rd_addr(spill_dma_rd_addr),
       .spill_rd_words(spill_dma_rd_words),
+      .spill_rd_src(spill_dma_rd_src),
       .spill_wr_valid(spill_dma_wr_valid),
       .spill_wr_addr(spill_dma_wr_addr),
       .spill_wr_beats(spill_dma_wr_beats),
+      .spill_wr_src(spill_dma_wr_src),
       .spill_wr_data_valid(spill_dma_wr_data_valid),
       .spill_wr_data(spill_dma_wr_data),
       .spill_wr_strb(spill_dma_wr_strb),

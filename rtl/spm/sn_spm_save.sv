@@ -50,9 +50,11 @@ module sn_spm_save
     input logic spill_rd_valid,
     input logic [ADDR_W-1:0] spill_rd_addr,
     input logic [DMA_WORDS_W-1:0] spill_rd_words,
+    input src_e spill_rd_src,
     input logic spill_wr_valid,
     input logic [ADDR_W-1:0] spill_wr_addr,
     input logic [DMA_BEATS_W-1:0] spill_wr_beats,
+    input src_e spill_wr_src,
     input logic spill_wr_data_valid,
     input logic [BEAT_W-1:0] spill_wr_data,
     input logic [BEAT_BYTES-1:0] spill_wr_strb,
@@ -414,12 +416,12 @@ module sn_spm_save
   // Bus clients. The idle side drives no valid, so the valids are merged.
   assign dma_rd.req_valid = spill_rd_valid || restore_rd_valid;
   assign dma_rd.req_addr = active ? request_addr : spill_rd_addr;
-  assign dma_rd.req_src = SRC_SHARED;
+  assign dma_rd.req_src = active ? SRC_SHARED : spill_rd_src;
   assign dma_rd.req_words = active ? row_bus_words : spill_rd_words;
 
   assign dma_wr.req_valid = spill_wr_valid || save_wr_valid;
   assign dma_wr.req_addr = active ? request_addr : spill_wr_addr;
-  assign dma_wr.req_src = SRC_SHARED;
+  assign dma_wr.req_src = active ? SRC_SHARED : spill_wr_src;
   assign dma_wr.req_beats = active ? DMA_BEATS_W'(row_beats) : spill_wr_beats;
   assign dma_wr.data_valid = spill_wr_data_valid || save_data_valid;
   assign dma_wr.data = active ? pack[BEAT_CHUNKS-1:0] : spill_wr_data;

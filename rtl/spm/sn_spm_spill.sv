@@ -3,7 +3,8 @@
 // picked up on the way, and hands sn_dma one write request per record. A
 // fill reads each record with two requests, the codes with the K maxima and
 // then the V maxima, so every maxima beat arrives aligned to a head group,
-// and writes the beats straight into the bank.
+// and writes the beats straight into the bank. Bank slots are the op's rows,
+// and cache positions count from the first slot of the op's sequence.
 module sn_spm_spill
   import sn_pkg::*;
 #(
@@ -17,6 +18,7 @@ module sn_spm_spill
 
     // Job shape
     input logic [ADDR_W-1:0] kv_base,
+    input logic [ADDR_W-1:0] kv_base1,
     input logic [COUNT_W-1:0] context_rows,
     input logic [HEAD_W:0] heads,
 
@@ -48,6 +50,7 @@ module sn_spm_spill
     input logic dma_rd_ready,
     output logic [ADDR_W-1:0] dma_rd_addr,
     output logic [DMA_WORDS_W-1:0] dma_rd_words,
+    output src_e dma_rd_src,
     input logic dma_data_valid,
     input logic [BEAT_W-1:0] dma_data,
     input logic dma_data_err,
@@ -57,6 +60,7 @@ module sn_spm_spill
     input logic dma_wr_ready,
     output logic [ADDR_W-1:0] dma_wr_addr,
     output logic [DMA_BEATS_W-1:0] dma_wr_beats,
+    output src_e dma_wr_src,
     output logic dma_wr_data_valid,
     input logic dma_wr_data_ready,
     output logic [BEAT_W-1:0] dma_wr_data,
@@ -108,6 +112,7 @@ module sn_spm_spill
 
   state_e state;
   logic is_fill;
+  logic seq;
   logic [POS_W-1:0] first_pos;
   logic [BCOUNT_W-1:0] records;
 
@@ -153,15 +158,22 @@ module sn_spm_spill
     end
   end
 
-  // Record address (layer C + row) S, one multiplier bit per cycle
+  // Record address (layer C + position) S, one multiplier bit per cycle.
+  // Sequence 1 starts its positions at bank slot C, and C is at most 128 in
+  // a batched job, so the position fits in POS_W bits.
+  logic [POS_W-1:0] op_position;
+
+  assign op_position = op.row - (op.seq ? POS_W'(context_rows) : '0);
+
   always_ff @(posedge clk) begin
     case (state)
       S_IDLE:
       if (op_valid && op_ready) begin
         is_fill <= (op.kind == OP_FILL);
+        seq <= op.seq;
         first_pos <= op.row;
         records <= op.count;
-        product <= ADDR_W'(op.row);
+        product <= ADDR_W'(op_position);
         mul_a <= ADDR_W'(context_rows);
         mul_b <= INDEX_W'(op.layer);
         code_beats <= head_count << 1;
@@ -177,7 +189,7 @@ module sn_spm_spill
         if (state == S_INDEX) begin
           mul_a   <= record_bytes;
           mul_b   <= INDEX_W'(product);
-          product <= kv_base;
+          product <= seq ? kv_base1 : kv_base;
         end
       end else begin
         if (mul_b[0]) product <= product + mul_a;
@@ -352,6 +364,7 @@ module sn_spm_spill
   assign dma_wr_valid = spill_request;
   assign dma_wr_addr = spill_addr;
   assign dma_wr_beats = DMA_BEATS_W'(record_beats);
+  assign dma_wr_src = seq ? SRC_SEQ1 : SRC_SEQ0;
   assign dma_wr_data_valid = spill_data && out_valid;
   assign dma_wr_data = out_head.data;
   assign dma_wr_strb = '1;
@@ -397,6 +410,7 @@ module sn_spm_spill
   assign dma_rd_valid = request_active;
   assign dma_rd_addr  = request_v_max ? request_addr + v_max_offset : request_addr;
   assign dma_rd_words = request_v_max ? v_words : k_words;
+  assign dma_rd_src   = seq ? SRC_SEQ1 : SRC_SEQ0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
