@@ -731,8 +731,10 @@ module spm_env #(
     {code_wr_nrm.valid, kv_wr.valid} = '0;
   end
 
-  // Spill and fill against a memory model, after the random phases
+  // Spill and fill against a memory model, after the random phases. A
+  // batched job keeps the records of sequence 1 at KV_BASE1.
   localparam logic [31:0] KV_BASE = 32'h0010_0040;
+  localparam logic [31:0] KV_BASE1 = 32'h0020_0a00;
 
   logic spill_phase;
   logic spill_done;
@@ -743,6 +745,7 @@ module spm_env #(
   int rd_gap_pct;
   int rd_beats_sent;
   int rd_err_beat;
+  src_e want_src;
 
   assign done = spill_done;
 
@@ -778,6 +781,8 @@ module spm_env #(
       if (dma_wr.data_valid && !wr_open) $fatal(1, "%s: spill data before its request", NAME);
       if (dma_wr.req_valid && dma_wr.req_ready) begin
         if (dma_wr.req_addr[3:0] != 0) $fatal(1, "%s: spill address %h", NAME, dma_wr.req_addr);
+        if (dma_wr.req_src != want_src)
+          $fatal(1, "%s: write source %s, want %s", NAME, dma_wr.req_src.name(), want_src.name());
         wr_addr <= dma_wr.req_addr;
         wr_beats <= int'(dma_wr.req_beats);
         wr_taken <= 0;
@@ -825,6 +830,8 @@ module spm_env #(
         read_t entry;
         if (dma_rd.req_addr[1:0] != 0 || dma_rd.req_words == 0)
           $fatal(1, "%s: fill request %h %0d", NAME, dma_rd.req_addr, dma_rd.req_words);
+        if (dma_rd.req_src != want_src)
+          $fatal(1, "%s: read source %s, want %s", NAME, dma_rd.req_src.name(), want_src.name());
         entry.addr  = dma_rd.req_addr;
         entry.words = int'(dma_rd.req_words);
         entry.beat  = 0;
@@ -854,12 +861,18 @@ module spm_env #(
   logic [ 7:0] want_code[2][C_CAP][D_CAP];
   logic [19:0] want_max [2][C_CAP][H_CAP];
 
-  task automatic set_job(input int heads);
+  // A batched job has C = C_CAP / 2, so sequence 1 starts at bank slot C
+  task automatic set_job(input int heads, input bit batched = 1'b0);
     job.job = '0;
     job.job.kv_base = KV_BASE;
-    job.job.c = COUNT_W'(C_CAP);
+    job.job.c = COUNT_W'(batched ? C_CAP / 2 : C_CAP);
     job.job.heads = 5'(heads);
     job.job.d = DIM_W'(HEAD_DIM * heads);
+    if (batched) begin
+      job.job.mode = MODE_BATCH_GREEDY;
+      job.job.batched = 1'b1;
+      job.job.kv_base1 = KV_BASE1;
+    end
   endtask
 
   task automatic forget_cache();
@@ -900,13 +913,16 @@ module spm_env #(
   endtask
 
   task automatic issue(input op_kind_e kind, input int layer, input int row, input int count,
-                       input logic [31:0] addr = '0);
+                       input logic [31:0] addr = '0, input bit seq = 1'b0);
+    if (kind == OP_SAVE || kind == OP_RESTORE) want_src = SRC_SHARED;
+    else want_src = seq ? SRC_SEQ1 : SRC_SEQ0;
     op.op <= '0;
     op.op.kind <= kind;
     op.op.layer <= LAYER_W'(layer);
     op.op.row <= POS_W'(row);
     op.op.count <= BCOUNT_W'(count);
     op.op.addr <= addr;
+    op.op.seq <= seq;
     op.valid <= 1'b1;
     do @(posedge clk); while (!op.ready);
     op.valid <= 1'b0;
@@ -923,12 +939,16 @@ module spm_env #(
     end while (!op.done);
   endtask
 
-  function automatic int unsigned record_addr(input int heads, input int layer, input int pos);
-    return KV_BASE + 32'((layer * C_CAP + pos) * record_bytes(heads));
+  // Record of a window position in the cache of its sequence
+  function automatic int unsigned record_addr(input int heads, input int layer, input int pos,
+                                              input bit seq = 1'b0);
+    return (seq ? KV_BASE1 : KV_BASE) + 32'((layer * int'(job.job.c) + pos) * record_bytes(heads));
   endfunction
 
-  // Every byte of the spilled records, and nothing else written
-  task automatic check_records(input int heads, input int layer, input int first, input int count);
+  // Every byte of the records spilled from bank slots first onward, and
+  // nothing else written. Sequence 1 has position p in slot C + p.
+  task automatic check_records(input int heads, input int layer, input int first, input int count,
+                               input bit seq = 1'b0);
     int d;
     int bytes;
     int seen;
@@ -937,7 +957,7 @@ module spm_env #(
     seen = 0;
     for (int p = first; p < first + count; p++) begin
       int unsigned base;
-      base = record_addr(heads, layer, p);
+      base = record_addr(heads, layer, p - (seq ? int'(job.job.c) : 0), seq);
       for (int b = 0; b < bytes; b++) begin
         logic [7:0] want;
         if (b < 2 * d) begin
@@ -970,13 +990,15 @@ module spm_env #(
     checks++;
   endtask
 
-  // Records in memory for a fill, with junk above each 20-bit maximum
-  task automatic put_records(input int heads, input int layer, input int first, input int count);
+  // Records in memory for a fill of bank slots first onward, with junk
+  // above each 20-bit maximum
+  task automatic put_records(input int heads, input int layer, input int first, input int count,
+                             input bit seq = 1'b0);
     int d;
     d = HEAD_DIM * heads;
     for (int p = first; p < first + count; p++) begin
       int unsigned base;
-      base = record_addr(heads, layer, p);
+      base = record_addr(heads, layer, p - (seq ? int'(job.job.c) : 0), seq);
       for (int v = 0; v < 2; v++) begin
         for (int i = 0; i < d; i++) begin
           want_code[v][p][i] = 8'($urandom);
@@ -1104,6 +1126,59 @@ module spm_env #(
     wait_op(100000);
     check_bank(heads, 0, count);
     $display("%s: spill and fill at H %0d, %0d records", NAME, heads, count);
+  endtask
+
+  // Both sequences of a batched job. Each spill writes only the records of
+  // its own sequence, and each fill leaves the other sequence's slots alone.
+  task automatic batched_spill_and_fill(input int heads, input int count);
+    int context_rows;
+    int first;
+    int requested;
+    set_job(heads, 1'b1);
+    context_rows = C_CAP / 2;
+    first = context_rows - count;
+    written.delete();
+    cache.delete();
+    wr_ready_pct = 40;
+    load_bank(heads, first, count);
+    load_bank(heads, context_rows + first, count);
+    check_bank(heads, first, count);
+    check_bank(heads, context_rows + first, count);
+
+    // Spill of sequence 1, then of sequence 0 at another layer
+    requested = wr_requests;
+    issue(OP_SPILL, 2, context_rows + first, count, '0, 1'b1);
+    wait_op(100000);
+    if (wr_open || wr_requests - requested != count)
+      $fatal(
+          1,
+          "%s: sequence 1 spill done with %0d of %0d records requested",
+          NAME,
+          wr_requests - requested,
+          count
+      );
+    check_records(heads, 2, context_rows + first, count, 1'b1);
+
+    written.delete();
+    issue(OP_SPILL, 5, first, count, '0, 1'b0);
+    wait_op(100000);
+    check_records(heads, 5, first, count, 1'b0);
+
+    // Fill of sequence 1 from other positions, then of sequence 0
+    put_records(heads, 3, context_rows + 1, count, 1'b1);
+    rd_gap_pct = 30;
+    issue(OP_FILL, 3, context_rows + 1, count, '0, 1'b1);
+    wait_op(100000);
+    check_bank(heads, context_rows + 1, count);
+    check_bank(heads, first, count);
+
+    put_records(heads, 4, 0, count, 1'b0);
+    issue(OP_FILL, 4, 0, count, '0, 1'b0);
+    wait_op(100000);
+    rd_gap_pct = 0;
+    check_bank(heads, 0, count);
+    check_bank(heads, context_rows + 1, count);
+    $display("%s: batched spill and fill at H %0d, %0d records", NAME, heads, count);
   endtask
 
   // Save and restore of X rows against the memory model. The save area
@@ -1394,12 +1469,15 @@ module spm_env #(
     rd_gap_pct = 0;
     rd_beats_sent = 0;
     rd_err_beat = -1;
+    want_src = SRC_SHARED;
     clock = 0;
     wait (phase == PH_DONE);
     @(posedge clk);
     spill_phase = 1'b1;
     spill_and_fill(SPILL_HEADS_A, SPILL_RECORDS);
     spill_and_fill(SPILL_HEADS_B, SPILL_RECORDS);
+    batched_spill_and_fill(SPILL_HEADS_A, SPILL_RECORDS);
+    batched_spill_and_fill(SPILL_HEADS_B, SPILL_RECORDS);
     save_and_restore(SAVE_HEADS_A, C_CAP - 1, 1);
     save_and_restore(SAVE_HEADS_A, C_CAP - SAVE_ROWS - 2, SAVE_ROWS);
     save_and_restore(SAVE_HEADS_B, 0, 1);
