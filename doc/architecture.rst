@@ -657,8 +657,11 @@ Status counts
 
 ``GENERATED`` and ``SCORED`` follow the write responses, not the moment a unit
 hands its data to ``sn_dma``. Each burst in ``sn_dma_wr`` carries the kind of
-request it came from. Every head write is one logits row, and a cmd write is a
-token write while ``sn_cmd`` holds ``dma_ctl.wr_token``. When a B response
+request it came from. Every head write of a one-row ``OP_HEAD`` is one logits
+row, and a cmd write is a token write while ``sn_cmd`` holds
+``dma_ctl.wr_token``. A two-row ``OP_HEAD`` writes its rows in requests of up
+to four beats, alternating between the rows, so its responses are reported as
+rows but never counted, because scoring has no batched mode. When a B response
 arrives, ``sn_dma_wr`` reports it to ``sn_cmd`` on the signals below. With one
 write ID the responses come back in issue order, so ``sn_cmd_job`` only counts.
 A token counts on its OKAY response and a row on the OKAY response to its last
