@@ -1,7 +1,7 @@
 # Descriptors and job loops as the host sees them
 
 import struct
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from . import contract as c
 from .image import MAXIMUM, Shape
@@ -11,7 +11,16 @@ from .model import Trace, forward, load_model
 GREEDY = 0
 SAMPLED = 1
 SCORING = 2
-MODE_NAMES = {"greedy": GREEDY, "sampled": SAMPLED, "score": SCORING}
+BATCH_GREEDY = 3
+BATCH_SAMPLED = 4
+BATCH_MODES = (BATCH_GREEDY, BATCH_SAMPLED)
+MODE_NAMES = {"greedy": GREEDY, "sampled": SAMPLED, "score": SCORING,
+              "batch-greedy": BATCH_GREEDY, "batch-sampled": BATCH_SAMPLED}
+
+# source of a batched job's fault, CODE bits 9:8
+SOURCE_SHARED = 0
+SOURCE_SEQ0 = 1
+SOURCE_SEQ1 = 2
 
 # completion codes
 OK = 1
@@ -27,6 +36,7 @@ SLOT_BYTES = 64
 STATUS_OFFSET = 48
 SEED_BASE = 260500
 WORD_MASK = 0xFFFFFFFF
+SEQUENCE_BLOCK_BYTES = 32
 
 
 @dataclass(frozen=True)
@@ -59,7 +69,15 @@ class Descriptor:
     rand: int = 0
     kv_en: int = 0
     save: int = None        # bytes 40-43, the spare pattern when None
-    reserved: int = None    # bytes 44-47, the spare pattern when None
+    reserved: int = None    # bytes 44-47 (SEQ1 of a batched job), the spare pattern when None
+
+    @property
+    def batched(self):
+        return self.mode in BATCH_MODES
+
+    @property
+    def seq1(self):
+        return (self.reserved or 0) & WORD_MASK
 
     @property
     def shape(self):
@@ -96,24 +114,72 @@ class Descriptor:
             save=words[10], reserved=words[11])
 
 
-def descriptor_faults(d, capacity=FULL_BUILD):
-    """Names of the descriptor rules that d breaks, empty when it is valid."""
+def descriptor_faults(d, capacity=FULL_BUILD, block=None):
+    """Names of the descriptor rules that d breaks, empty when it is valid.
+
+    A batched job is also checked against its sequence block, when given.
+    The block of a misaligned SEQ1 is never read, so it is not checked.
+    """
     if d.mode == SCORING:
         counts = 2 <= d.P <= 65535
     else:
         counts = d.P >= 1 and d.N >= 1 and d.P + d.N <= 65535
+    context = capacity.context // 2 if d.batched else capacity.context
     rules = {
-        "mode": d.mode in (GREEDY, SAMPLED, SCORING),
+        "mode": d.mode in (GREEDY, SAMPLED, SCORING) + BATCH_MODES,
         "L": 1 <= d.L <= MAXIMUM.L,
         "H": 1 <= d.H <= min(MAXIMUM.H, capacity.heads),
         "F": 16 <= d.F <= min(MAXIMUM.F, capacity.ffn) and d.F % 16 == 0,
         "V": 64 <= d.V <= MAXIMUM.V and d.V % 4 == 0,
-        "C": 2 <= d.C <= min(MAXIMUM.C, capacity.context) and d.C % 2 == 0,
+        "C": 2 <= d.C <= min(MAXIMUM.C, context) and d.C % 2 == 0,
         "P_ROPE": d.C <= d.P_ROPE <= min(MAXIMUM.P_ROPE, capacity.rope_rows),
         "P_N": counts,
         "address": all(a % 16 == 0 for a in (d.image, d.tokens, d.logits, d.kv, d.rand)),
     }
+    if d.batched:
+        rules["SEQ1"] = d.seq1 % 16 == 0
+        if block is not None and rules["SEQ1"]:
+            rules["P_N1"] = block.P >= 1 and block.N >= 1 and block.P + block.N <= 65535
+            rules["address1"] = all(a % 16 == 0 for a in
+                                    (block.tokens, block.logits, block.kv, block.rand))
     return [name for name, passed in rules.items() if not passed]
+
+
+@dataclass
+class SequenceBlock:
+    """The 32 bytes at SEQ1: sequence 1 of a batched job. Bytes 20-31 are ignored."""
+    P: int
+    N: int
+    tokens: int
+    logits: int
+    kv: int = 0
+    rand: int = 0
+    reserved: bytes = bytes(12)
+
+    def pack(self):
+        head = struct.pack("<5I", (self.P & 0xFFFF) | ((self.N & 0xFFFF) << 16),
+                           self.tokens & WORD_MASK, self.logits & WORD_MASK,
+                           self.kv & WORD_MASK, self.rand & WORD_MASK)
+        return head + bytes(self.reserved).ljust(12, b"\0")[:12]
+
+    @classmethod
+    def unpack(cls, data):
+        words = struct.unpack("<5I", bytes(data[:20]))
+        return cls(P=words[0] & 0xFFFF, N=words[0] >> 16, tokens=words[1], logits=words[2],
+                   kv=words[3], rand=words[4], reserved=bytes(data[20:SEQUENCE_BLOCK_BYTES]))
+
+
+def sequence_descriptors(d, block):
+    """Each sequence of a batched job as the generation job it must equal.
+
+    Both keep the job's model, C and KV_EN. Sequence 1 takes P, N and its
+    buffers from the block.
+    """
+    mode = GREEDY if d.mode == BATCH_GREEDY else SAMPLED
+    first = replace(d, mode=mode, save=None, reserved=None)
+    second = replace(first, P=block.P, N=block.N, tokens=block.tokens, logits=block.logits,
+                     kv=block.kv, rand=block.rand)
+    return first, second
 
 
 @dataclass
@@ -122,9 +188,15 @@ class Status:
     generated: int = 0
     scored: int = 0
     detail: int = 0
+    source: int = SOURCE_SHARED
+    generated1: int = None      # sequence 1 of a batched job, GENERATED bits 31:16
 
     def pack(self):
-        return struct.pack("<4I", self.code, self.generated, self.scored, self.detail)
+        code = (self.code & 0xFF) | (self.source << 8)
+        generated = self.generated
+        if self.generated1 is not None:
+            generated = (self.generated & 0xFFFF) | ((self.generated1 & 0xFFFF) << 16)
+        return struct.pack("<4I", code, generated, self.scored, self.detail)
 
 
 @dataclass
@@ -285,6 +357,8 @@ def run_job(descriptor, image, sequence, words=None, capacity=FULL_BUILD,
     """
     d = Descriptor.unpack(descriptor.pack())
     result = JobResult(status=Status(BAD_DESCRIPTOR))
+    if d.batched:
+        raise ValueError("a batched job runs with its sequence block, through run_batch")
     if descriptor_faults(d, capacity):
         return result
 
@@ -296,3 +370,61 @@ def run_job(descriptor, image, sequence, words=None, capacity=FULL_BUILD,
         _generate(d, model, sequence, words, result, set(trace_steps))
     return result
 
+
+
+# batched jobs
+
+def _first_bad_token(d, sequence):
+    for index in range(d.P - min(d.P, d.C), d.P):
+        if sequence[index] >= d.V:
+            return index
+    return None
+
+
+def run_batch(descriptor, block, image, sequences, words=(None, None), capacity=FULL_BUILD,
+              model=None):
+    """Run a batched job as its two sequences would run alone, under one status.
+
+    block is the sequence block at SEQ1 (None when SEQ1 is not aligned) and
+    sequences holds each sequence's tokens from its TOKENS. Returns one
+    JobResult per sequence, both holding the job's Status, whose generated
+    and generated1 count each sequence's tokens. The window tokens of
+    sequence 0 are read before those of sequence 1, so a bad token in both
+    is reported in sequence 0.
+    """
+    d = Descriptor.unpack(descriptor.pack())
+    if not d.batched:
+        raise ValueError("run_batch takes a batched descriptor")
+
+    def shared(status):
+        return JobResult(status=status), JobResult(status=status)
+
+    if descriptor_faults(d, capacity, block):
+        return shared(Status(BAD_DESCRIPTOR, generated1=0))
+    alone = sequence_descriptors(d, block)
+    for number, (single, sequence) in enumerate(zip(alone, sequences)):
+        bad = _first_bad_token(single, sequence)
+        if bad is not None:
+            return shared(Status(BAD_TOKEN, detail=bad, source=SOURCE_SEQ0 + number,
+                                 generated1=0))
+
+    if model is None or model.shape.image_fields != d.shape.image_fields:
+        model = load_model(image, d.shape)
+    bad_trit = model.first_bad_trit()
+    if bad_trit is not None:
+        return shared(Status(BAD_TRIT, detail=bad_trit, generated1=0))
+
+    results = tuple(run_job(single, image, sequence, words=source, capacity=capacity, model=model)
+                    for single, sequence, source in zip(alone, sequences, words))
+    status = Status(OK, generated=results[0].status.generated,
+                    generated1=results[1].status.generated)
+    for result in results:
+        result.status = status
+    return results
+
+
+def batch_steps(results):
+    """Sequences that run in each step of a batched job, as (step, live sequences)."""
+    count = max(len(result.steps) for result in results)
+    return [(k, [s for s, result in enumerate(results) if k < len(result.steps)])
+            for k in range(count)]

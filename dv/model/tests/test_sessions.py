@@ -216,7 +216,7 @@ def test_aborts_of_each_ring(tmp_path):
 
 
 def test_doorbell_on_an_event_and_bad_descriptor(tmp_path):
-    jobs1 = [JobSpec(prompt_length=4, N=2, prompt_index=100, overrides={"mode": 3}),
+    jobs1 = [JobSpec(prompt_length=4, N=2, prompt_index=100, overrides={"mode": 5}),
              JobSpec(prompt_length=4, N=2, prompt_index=101)]
     case = pair("event", ring1_jobs=jobs1, ring1_doorbell_on="weight.1.down:1:250",
                 layer_switch=(True, True))
@@ -229,7 +229,7 @@ def test_doorbell_on_an_event_and_bad_descriptor(tmp_path):
 
     # the ring 1 error log holds the bad descriptor with its ring bit
     assert "R 028 80000202 800003FF" in lines
-    assert Descriptor.unpack(LineMemory(tmp_path / "memory.hex").read(RING1_BASE, 48)).mode == 3
+    assert Descriptor.unpack(LineMemory(tmp_path / "memory.hex").read(RING1_BASE, 48)).mode == 5
 
 
 def test_doorbell_after_ring0_idle(tmp_path):
