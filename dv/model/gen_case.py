@@ -8,6 +8,7 @@ import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from sn_model.batch import SequenceSpec  # noqa: E402
 from sn_model.case import (ABORT_BOUND, DATA_BASE, RING1_BASE, RING_BASE, CaseSpec,  # noqa: E402
                            JobSpec, build_case)
 from sn_model.image import (MATRIX_INDEX, MAXIMUM, REFERENCE, FixedRow, ImageOptions,  # noqa: E402
@@ -33,7 +34,7 @@ def parse_ints(text):
 def parse_modes(text):
     modes = text.split(",")
     for mode in modes:
-        if mode not in ("greedy", "sampled", "score"):
+        if mode not in ("greedy", "sampled", "score", "batch-greedy", "batch-sampled"):
             raise argparse.ArgumentTypeError(f"unknown mode {mode}")
     return modes
 
@@ -99,8 +100,8 @@ def make_parser():
     parser.add_argument("--out", help="case directory, build/cases/NAME by default")
     parser.add_argument("--shape", type=parse_shape, default=REFERENCE)
     parser.add_argument("--mode", type=parse_modes, default=["greedy"],
-                        help="greedy, sampled or score, or a comma separated list giving job i "
-                             "the i-th")
+                        help="greedy, sampled, score, batch-greedy or batch-sampled, or a comma "
+                             "separated list giving job i the i-th")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--profile", choices=("normal", "stress"), default="normal")
     parser.add_argument("--prompt", type=parse_ints, help="token IDs, comma separated")
@@ -136,13 +137,17 @@ def make_parser():
                         help="bus error that ends job 0")
     parser.add_argument("--axi-error-on",
                         choices=("weight", "write", "token", "status", "tables", "tokens",
-                                 "kv-write", "kv-read", "save", "restore"),
+                                 "kv-write", "kv-read", "save", "restore", "rand", "norm", "e8",
+                                 "block"),
                         default="weight",
                         help="first trit page of the image, a logits row write, a token write "
                              "or the status write of a job that otherwise ends OK. With two rings "
                              "or layer switching also the first EXP page (tables), the first "
                              "line of the prompt (tokens), of the K/V buffer (kv-write, kv-read) "
-                             "or of the save area (save, restore)")
+                             "or of the save area (save, restore). On a batched job 0 also "
+                             "tables, tokens, kv-write, kv-read, the random words (rand), a "
+                             "page of the norm weights (norm) or of E8 read by the head alone "
+                             "(e8), and the sequence block (block)")
     parser.add_argument("--axi-error-at", type=int, default=1,
                         help="logits row (scoring), or generation step, of a write error")
     parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")
@@ -221,7 +226,49 @@ def make_parser():
                          help="after a bus event, as --ring1-doorbell-on, write each ring's "
                               "CTRL with LAYER_SWITCH inverted and ENABLE kept. Each ring holds "
                               "one job, taken before the event, which keeps the value it sampled")
+
+    # batched jobs
+    batch = parser.add_argument_group(
+        "batched jobs", "A batch-greedy or batch-sampled job runs sequence 0 from the options "
+        "above and sequence 1 from these, each checked against the model running it alone. "
+        "Options written JOB:VALUE apply to that job alone.")
+    batch.add_argument("--seq1-prompt", type=parse_ints, help="token IDs of sequence 1")
+    batch.add_argument("--seq1-prompt-length", type=int, default=8)
+    batch.add_argument("--seq1-gen", type=int, default=4, help="N of sequence 1")
+    batch.add_argument("--seq1-seed", type=int, help="seed of the sequence 1 prompts")
+    batch.add_argument("--seq1-words", default="xorshift",
+                       help="random word source of sequence 1, as --words")
+    batch.add_argument("--seq1-same-prompt", action="store_true",
+                       help="sequence 1 takes the prompt of sequence 0")
+    batch.add_argument("--seq1-bad-token", action="append", help="index=value, as --bad-token")
+    batch.add_argument("--seq1-override", action="append",
+                       help="block field (P, N, tokens, logits, kv, rand) = value, as --override")
+    batch.add_argument("--seq1-offset", type=lambda v: int(v, 0), default=0,
+                       help="bytes added to SEQ1 in the descriptor, to misalign it")
+    batch.add_argument("--seq1-block", action="store_true",
+                       help="place a sequence block and point byte 44 at it in unbatched jobs too")
+    batch.add_argument("--axi-error-seq", type=int, choices=(0, 1), default=0,
+                       help="sequence of batched job 0 whose traffic takes --axi-error")
     return parser
+
+
+def sequence_specs(args, modes, count, first_index):
+    """Sequence 1 of each batched job, or the block beside every job with --seq1-block."""
+    words = args.seq1_words
+    source = words if words in ("xorshift", "zero", "ones", "boundary") else parse_ints(words)
+    specs = []
+    for index in range(count):
+        batched = modes[index % len(modes)].startswith("batch-")
+        if not batched and not args.seq1_block:
+            specs.append(None)
+            continue
+        specs.append(SequenceSpec(
+            prompt=args.seq1_prompt, prompt_length=args.seq1_prompt_length, N=args.seq1_gen,
+            words=source, prompt_index=first_index + index, seed=args.seq1_seed,
+            same_prompt=args.seq1_same_prompt,
+            bad_tokens=parse_pairs(args.seq1_bad_token, int, index),
+            overrides=parse_pairs(args.seq1_override, job=index), offset=args.seq1_offset))
+    return specs
 
 
 def main():
@@ -234,13 +281,15 @@ def main():
     contexts1 = args.ring1_context or [None]
     sources1 = [text if text in ("xorshift", "zero", "ones", "boundary") else parse_ints(text)
                 for text in args.ring1_words or ["xorshift"]]
+    sequences1 = sequence_specs(args, args.ring1_mode, args.ring1_jobs, 150)
     ring1_jobs = [JobSpec(mode=args.ring1_mode[index % len(args.ring1_mode)],
                           prompt=args.ring1_prompt, prompt_length=args.ring1_prompt_length,
                           N=args.ring1_gen, C=contexts1[index % len(contexts1)],
                           kv_en=args.ring1_kv, words=sources1[index % len(sources1)],
                           prompt_index=100 + index,
                           bad_tokens=parse_pairs(args.ring1_bad_token, int, index),
-                          overrides=parse_pairs(args.ring1_override, job=index))
+                          overrides=parse_pairs(args.ring1_override, job=index),
+                          sequence1=sequences1[index])
                   for index in range(args.ring1_jobs)]
     ring1_seed = args.seed if args.ring1_seed is None else args.ring1_seed
     models1 = args.ring1_model
@@ -251,12 +300,14 @@ def main():
                                bad_trit=args.ring1_bad_trit, container_junk=args.container_junk)
     if len(args.layer_switch) != 2 or any(bit not in (0, 1) for bit in args.layer_switch):
         sys.exit("--layer-switch takes two bits, ring 0 and ring 1")
+    sequences0 = sequence_specs(args, args.mode, args.jobs, 50)
     jobs = [JobSpec(mode=args.mode[index % len(args.mode)], prompt=args.prompt,
                     prompt_length=args.prompt_length, N=args.gen,
                     C=contexts[index % len(contexts)], kv_en=args.kv,
                     words=sources[index % len(sources)], prompt_index=index,
                     bad_tokens=parse_pairs(args.bad_token, int, index),
-                    overrides=parse_pairs(args.override, job=index))
+                    overrides=parse_pairs(args.override, job=index),
+                    sequence1=sequences0[index])
             for index in range(args.jobs)]
     case = CaseSpec(
         name=args.name, shape=args.shape, jobs=jobs,
@@ -280,15 +331,18 @@ def main():
         reserved0=args.reserved0, ring1_doorbell=args.ring1_doorbell,
         ring1_doorbell_on=args.ring1_doorbell_on, fault_ring=args.axi_error_ring,
         axi_error_skip=args.axi_error_skip, abort_ring=args.abort_ring,
-        layer_switch_write=args.layer_switch_write)
+        layer_switch_write=args.layer_switch_write, axi_error_seq=args.axi_error_seq)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()
     placed = build_case(case, out)
     for job in placed:
         status = job.result.status
+        generated = status.generated if status.generated1 is None else \
+            f"{status.generated},{status.generated1}"
         print(f"ring {job.ring} slot {job.slot} {job.spec.mode}: code {status.code} "
-              f"generated {status.generated} scored {status.scored} detail {status.detail:#x}")
+              f"source {status.source} generated {generated} scored {status.scored} "
+              f"detail {status.detail:#x}")
     print(f"{out} written in {time.time() - start:.1f} s")
 
 

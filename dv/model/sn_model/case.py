@@ -9,7 +9,8 @@ import numpy as np
 from .contract import HEAD_DIM
 from .image import MATRIX_INDEX, ImageOptions, build_image, layout
 from .jobs import (ABORTED, AXI_DECERR, AXI_SLVERR, BAD_DESCRIPTOR, BAD_TOKEN, BAD_TRIT,
-                   FULL_BUILD, MODE_NAMES, OK, SAMPLED, SCORING, SLOT_BYTES, STATUS_OFFSET,
+                   BATCH_MODES, BATCH_SAMPLED, FULL_BUILD, MODE_NAMES, OK, SAMPLED, SCORING,
+                   SLOT_BYTES, STATUS_OFFSET,
                    Descriptor, JobResult, Status, Step, boundary_word, descriptor_faults,
                    kv_spills, run_job, scoring_windows, xorshift_words)
 from .model import Trace, forward, load_model
@@ -92,6 +93,7 @@ class JobSpec:
     prompt_index: int = 0
     bad_tokens: dict = field(default_factory=dict)   # sequence index -> value
     overrides: dict = field(default_factory=dict)    # descriptor fields to force
+    sequence1: object = None        # SequenceSpec of a batched job, or of a block beside it
 
 
 @dataclass
@@ -136,6 +138,7 @@ class CaseSpec:
     axi_error_skip: int = 0         # bursts on the error line that pass before it fails
     abort_ring: str = "0"           # 0, 1 or both
     layer_switch_write: str = None  # bus event after which both LAYER_SWITCH bits flip
+    axi_error_seq: int = 0          # sequence of batched job 0 whose traffic takes axi_error
 
     @property
     def sessions(self):
@@ -223,6 +226,11 @@ class PlacedJob:
     image_base: int = 0
     model: object = None
     forbidden: tuple = (0, 0)       # save span a job without layer switching must not touch
+    sequence: int = None            # 0 or 1 in a batched job
+    sequence1: object = None        # PlacedJob of sequence 1, on sequence 0 of a batched job
+    block: object = None            # SequenceBlock at SEQ1
+    unread: list = field(default_factory=list)     # (address, bytes) of a block's unused buffers
+    fetch_failed: bool = False      # the descriptor or block read is answered with an error
 
 
 def _prompt(spec, shape, seed, index):
@@ -280,12 +288,14 @@ def _place(case, memory, allocator, models, ring=0, seed=None):
         kv_bytes = shape.L * C * _kv_record(shape) if spec.kv_en else 0
         kv = allocator.take(kv_bytes, KV_FILL) if kv_bytes else allocator.take(0, GUARD_FILL)
 
-        rand_bytes = 4 * N if mode == SAMPLED else 0
+        rand_bytes = 4 * N if mode in (SAMPLED, BATCH_SAMPLED) else 0
         rand = allocator.take(rand_bytes, 0) if rand_bytes else allocator.take(0, GUARD_FILL)
 
         # The save area is private to the engine, so only its guard line is checked.
-        # Bits 3:0 of SAVE are ignored and get the spare pattern.
-        save_bytes = C * SAVE_ROW_BYTES_PER_HEAD * shape.H if switching else 0
+        # Bits 3:0 of SAVE are ignored and get the spare pattern. A batched job
+        # saves the rows of both sequences.
+        saved_rows = 2 * C if mode in BATCH_MODES else C
+        save_bytes = saved_rows * SAVE_ROW_BYTES_PER_HEAD * shape.H if switching else 0
         save = allocator.take(save_bytes, SAVE_FILL) if switching else 0
 
         descriptor = Descriptor(mode=mode, kv_en=int(spec.kv_en), L=shape.L, H=shape.H,
@@ -304,6 +314,9 @@ def _place(case, memory, allocator, models, ring=0, seed=None):
                    "kv": kv_bytes, "rand": rand_bytes, "save": save_bytes,
                    "room": room},
             ring=ring, layer_switch=switching, image_base=image_base, model=model))
+        if spec.sequence1 is not None:
+            from .batch import place_sequence
+            place_sequence(case, memory, allocator, placed[-1], seed, index, ring)
     return placed
 
 
@@ -408,7 +421,7 @@ def _write_results(out_dir, placed, clean, capacity):
         lines.append(f"JOB {job.slot} {d.mode & 0xFF} {base['tokens']:08X} {prompt} {count} "
                      f"{base['logits']:08X} {row_bytes} {rows} {base['kv']:08X} "
                      f"{job.sizes['kv']} {generated_low} {generated_high} "
-                     f"{scored_low} {scored_high} {_session_fields(job)}")
+                     f"{scored_low} {scored_high} {_session_fields(job)}{_batch_fields(job)}")
         spans += _line_span(base["tokens"], base["tokens"] + 2 * (prompt + count))
         spans += _line_span(base["logits"], base["logits"] + row_bytes * rows)
 
@@ -417,6 +430,11 @@ def _write_results(out_dir, placed, clean, capacity):
     with open(os.path.join(out_dir, "clean.hex"), "w") as handle:
         for address in sorted(set(spans)):
             handle.write(f"{address:08X} {clean.read(address, LINE).hex().upper()}\n")
+
+
+def _batch_fields(job):
+    from .batch import result_fields
+    return result_fields(job)
 
 
 def _session_fields(job):
@@ -443,7 +461,8 @@ def _forbidden_span(memory, job):
     start = int.from_bytes(memory.read(field_address, 4), "little") & ~0xF
     shape = job.model.shape
     C = job.descriptor.C if 2 <= job.descriptor.C <= 256 else shape.C
-    end = min(start + C * SAVE_ROW_BYTES_PER_HEAD * shape.H, 1 << 32)
+    rows = 2 * C if job.descriptor.batched else C
+    end = min(start + rows * SAVE_ROW_BYTES_PER_HEAD * shape.H, 1 << 32)
     for base, data in memory.regions.items():
         if base < end and start < base + len(data):
             end = max(start, base)
@@ -887,7 +906,7 @@ def _inject_abort(placed, meets_end=False):
 def _status_checks(read, job):
     status = job.result.status
     detail_mask = job.status_mask[3]
-    ring = ERR_RING if job.status_failed else 0
+    ring = ERR_RING if job.status_failed or job.fetch_failed else 0
     read(REG_ERR_CODE, ERR_VALID | ring | status.code, 0x800001FF)
     read(REG_ERR_DETAIL, status.detail & detail_mask, detail_mask)
     read(REG_ERR_SLOT, job.slot, 0xFFFF)
@@ -924,9 +943,12 @@ def _abort_trigger(case, job, cycles):
     for DELAY cycles with no handshake on any channel, since attention itself
     moves nothing over the bus.
     """
-    fields = case.abort_on.split(":")
+    text = case.abort_on
+    if text.startswith("s1.") and job.sequence1 is not None:
+        job, text = job.sequence1, text[3:]
+    fields = text.split(":")
     if len(fields) > 3 or not fields[0]:
-        raise ValueError("--abort-on takes EVENT[:COUNT][:DELAY]")
+        raise ValueError("--abort-on takes [s1.]EVENT[:COUNT][:DELAY]")
     event = fields[0].split(".")
     count = int(fields[1]) if len(fields) > 1 and fields[1] else 1
     delay = int(fields[2]) if len(fields) > 2 else None
@@ -1146,7 +1168,11 @@ def build_case(case, out_dir):
         raise ValueError("an abort case needs two jobs or more and a single doorbell")
     if aborted and case.axi_error and case.axi_error_on != "status":
         raise ValueError("an abort goes only with a bus error on the status write")
-    if not case.sessions and (case.axi_error_on not in ("weight", "write", "token", "status")
+    places = ("weight", "write", "token", "status")
+    if case.jobs and case.jobs[0].sequence1 is not None:
+        from .batch import SEQUENCE_FAULTS, SHARED_FAULTS
+        places = SEQUENCE_FAULTS + SHARED_FAULTS
+    if not case.sessions and (case.axi_error_on not in places
                               or case.axi_error_skip or case.fault_ring or case.abort_ring != "0"
                               or case.ring1_doorbell or case.ring1_doorbell_on):
         raise ValueError("these fault, abort and doorbell options need two rings or "
@@ -1159,6 +1185,8 @@ def build_case(case, out_dir):
     if case.sessions:
         from .sessions import check_case
         check_case(case, aborted)
+    from .batch import check_case as check_batches, sequences, sync
+    check_batches(case)
 
     memory = Memory()
     if case.ring_base % SLOT_BYTES or case.data_base % PAGE:
@@ -1215,43 +1243,57 @@ def build_case(case, out_dir):
     for job in placed:
         if not job.layer_switch:
             job.forbidden = _forbidden_span(memory, job)
+    sync(placed)
 
     # jobs run in ring order, each on the memory the ones before it left
     running = memory.copy()
     for job in placed:
         _, own_image, own_model = images_by_base[job.image_base]
-        job.result = _run(job, memory, own_image, own_model, case.capacity, case.trace_steps,
-                          running)
+        if job.sequence1 is not None:
+            from .batch import run_placed
+            job.result, job.sequence1.result = run_placed(job, memory, own_image, own_model,
+                                                          case.capacity, running)
+            job.sequence1.clean = job.sequence1.result
+            _apply(job.sequence1, running)
+        else:
+            job.result = _run(job, memory, own_image, own_model, case.capacity,
+                              case.trace_steps, running)
         job.clean = job.result
         _apply(job, running)
 
+    batched_victim = bool(placed) and placed[0].block is not None
     if case.sessions:
         from .sessions import inject_session_faults
         errors += inject_session_faults(case, placed)
+    elif batched_victim and (case.axi_error or aborted):
+        from .batch import inject
+        errors += inject(case, placed, memory)
     else:
         if case.axi_error:
             errors += _inject_axi_error(case, placed, image_base, shape)
         if aborted:
             _inject_abort(placed, case.abort_meets_end)
-    for job in placed:
+    sync(placed)
+    every = sequences(placed)
+    for job in every:
         if job.work is None:
             job.work = _work(job)
 
     final = memory.copy()
-    for job in placed:
+    for job in every:
         _apply(job, final)
     skipped = [case.ring_base + SLOT_BYTES * slot + STATUS_OFFSET for slot in range(case.skip_slots)]
     for address in skipped:
         final.write(address, Status(BAD_DESCRIPTOR).pack())
     clean = memory.copy()
-    for job in placed:
+    for job in every:
         _apply(replace(job, result=job.clean), clean)
 
     # byte masks of the expect lines
     care = memory.copy()
     for data in care.regions.values():
         data[:] = b"\xff" * len(data)
-    for job in placed:
+    for job in every:
         for address, length in job.loose:
             if length > 0:
                 care.write(address, bytes(length))
@@ -1262,8 +1304,9 @@ def build_case(case, out_dir):
     memory.write_hex(os.path.join(out_dir, "memory.hex"))
 
     checked = list(skipped)
-    for job in placed:
-        checked += _expect_lines(job)
+    from .batch import block_lines
+    for job in every:
+        checked += _expect_lines(job) + block_lines(job)
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
         for address in sorted(set(checked)):
             mask = care.read(address, LINE)
@@ -1278,13 +1321,13 @@ def build_case(case, out_dir):
     elif os.path.exists(os.path.join(out_dir, "errors.txt")):
         os.remove(os.path.join(out_dir, "errors.txt"))
 
-    _write_results(out_dir, placed, clean, case.capacity)
+    _write_results(out_dir, every, clean, case.capacity)
 
     path = os.path.join(out_dir, "kv_expect.hex")
     with open(path, "w") as handle:
         handle.write("# address data mask kind, '=' exact, '?' exact or the fill, "
                      "'-' the fill and never written\n")
-        for job in placed:
+        for job in every:
             if not job.sizes["kv"]:
                 continue
             d = job.descriptor
@@ -1301,11 +1344,11 @@ def build_case(case, out_dir):
                 data = bytes(a & b for a, b in zip(data, mask))
                 handle.write(f"{address:08X} {data.hex().upper()} {mask.hex().upper()} {kind}\n")
 
-    cycles = (sum(_estimate_cycles(job, job.model.shape, case.capacity) for job in placed)
+    cycles = (sum(_estimate_cycles(job, job.model.shape, case.capacity) for job in every)
               + 400 * case.skip_slots)
     if case.sessions:
         from .sessions import pair_program, switch_cycles
-        cycles += switch_cycles(case, placed)
+        cycles += switch_cycles(case, every)
         program = pair_program(case, placed, ring_size, ring1_size, cycles)
     else:
         program = _apb_program(case, placed, case.ring_base, ring_size, cycles)
@@ -1333,13 +1376,19 @@ def build_case(case, out_dir):
     # An aborted job adds at most the count of the invocations it started,
     # which are some of those of its fault-free run.
     codes = [job.result.status.code for job in placed]
-    exact = sum(_busy_cycles(job) for job in placed if job.result.status.code == OK)
+    exact = sum(_busy_cycles(job) for job in every if job.result.status.code == OK)
     if all(code in (OK, BAD_DESCRIPTOR) for code in codes):
         meta["busy_cycles"] = exact
     elif all(code in (OK, BAD_DESCRIPTOR, ABORTED) for code in codes):
         meta["busy_cycles_min"] = exact
-        meta["busy_cycles_max"] = exact + sum(_busy_cycles(job, job.clean.steps) for job in placed
+        meta["busy_cycles_max"] = exact + sum(_busy_cycles(job, job.clean.steps) for job in every
                                               if job.result.status.code == ABORTED)
+    elif any(job.sequence1 is not None for job in placed):
+        # a bus fault or a bad token or trit cuts its job short, which then
+        # adds at most the invocations it may have started
+        cut = [job for job in every if job.result.status.code not in (OK, BAD_DESCRIPTOR)]
+        meta["busy_cycles_min"] = exact
+        meta["busy_cycles_max"] = exact + sum(_busy_cycles(job, job.work) for job in cut)
     with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
         for key, value in meta.items():
             handle.write(f"{key}={value}\n")
