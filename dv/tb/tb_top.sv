@@ -37,6 +37,9 @@ module tb_top
   localparam logic [11:0] REG_RING1_SIZE = 12'h094;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [7:0] CODE_OK = 8'd1;
+  localparam logic [7:0] CODE_BAD_DESCRIPTOR = 8'd2;
+  localparam logic [7:0] CODE_BAD_TOKEN = 8'd3;
+  localparam logic [7:0] CODE_AXI_DECERR = 8'd6;
   localparam logic [7:0] CODE_ABORTED = 8'd7;
   localparam int RESET_CYCLES = 4;
   localparam int APB_TIMEOUT = 64;
@@ -251,6 +254,7 @@ module tb_top
   longint unsigned reset_at_write = 0;
   longint unsigned max_cycles = 50_000_000;
   longint unsigned max_rd_bytes = 0;
+  longint unsigned min_rd_bytes = 0;
   longint unsigned max_wr_bytes = 0;
   longint unsigned doorbell_cycle = 0;
   longint unsigned read_mark = 0;
@@ -1118,20 +1122,22 @@ module tb_top
     return line[32*(word%4)+:32];
   endfunction
 
-  // Names what a word of memory holds, from the descriptors in the ring. A
-  // word of the token sequence gives its first token index instead.
+  // Names what a word of memory holds, from the descriptors in the ring and
+  // the sequence blocks of batched jobs. A word of the token sequence gives
+  // its first token index instead.
   function automatic string locate(logic [31:0] address, output longint token);
+    string found;
     token = -1;
     for (int ring = 0; ring < 2; ring++) begin
       int slots = ring == 0 ? int'(ring_size) : int'(ring1_size);
       for (int slot = 0; slot < slots && slot < 4096; slot++) begin
         int mode = descriptor_word(ring, slot, 0) & 'hFF;
         int vocabulary = descriptor_word(ring, slot, 2) & 'hFFFF;
-        int prompt = descriptor_word(ring, slot, 4) & 'hFFFF;
-        int count = (descriptor_word(ring, slot, 4) >> 16) & 'hFFFF;
+        logic [31:0] counts = descriptor_word(ring, slot, 4);
         logic [31:0] tokens = descriptor_word(ring, slot, 6);
         logic [31:0] logits = descriptor_word(ring, slot, 7);
-        longint rows = mode == 2 ? longint'(prompt) - 1 : longint'(count);
+        logic [31:0] block = descriptor_word(ring, slot, 11);
+        logic [127:0] entry;
         longint offset;
         string name = key_name(ring << 16 | slot);
 
@@ -1144,21 +1150,38 @@ module tb_top
           );
         if (vocabulary == 0) continue;
 
-        offset = longint'(address) - longint'(logits);
-        if (offset >= 0 && offset < 4 * vocabulary * rows)
-          return $sformatf(
-              "%s logit row %0d index %0d",
-              name,
-              offset / (4 * vocabulary),
-              (offset % (4 * vocabulary)) / 4
-          );
-
-        offset = longint'(address) - longint'(tokens);
-        if (offset >= 0 && offset < 2 * (longint'(prompt) + count + 8)) begin
-          token = offset / 2;
-          return $sformatf("%s token", name);
-        end
+        found = locate_sequence(address, name, mode, vocabulary, counts, tokens, logits, token);
+        if (found != "") return found;
+        if ((mode != 3 && mode != 4) || block[3:0] != 0) continue;
+        entry = memory.peek(block);
+        name = {name, " sequence 1"};
+        found = locate_sequence(address, name, mode, vocabulary, entry[31:0], entry[63:32],
+                                entry[95:64], token);
+        if (found != "") return found;
       end
+    end
+    return "";
+  endfunction
+
+  function automatic string locate_sequence(
+      logic [31:0] address, string name, int mode, int vocabulary, logic [31:0] counts,
+      logic [31:0] tokens, logic [31:0] logits, output longint token);
+    longint prompt = longint'(counts[15:0]);
+    longint count = longint'(counts[31:16]);
+    longint rows = mode == 2 ? prompt - 1 : count;
+    longint offset = longint'(address) - longint'(logits);
+    token = -1;
+    if (offset >= 0 && offset < 4 * vocabulary * rows)
+      return $sformatf(
+          "%s logit row %0d index %0d",
+          name,
+          offset / (4 * vocabulary),
+          (offset % (4 * vocabulary)) / 4
+      );
+    offset = longint'(address) - longint'(tokens);
+    if (offset >= 0 && offset < 2 * (prompt + count + 8)) begin
+      token = offset / 2;
+      return $sformatf("%s token", name);
     end
     return "";
   endfunction
@@ -1261,6 +1284,9 @@ module tb_top
     longint norm_offset;
     longint norm_bytes;
     bit image_shared;
+    int batch_sequence;
+    int other_steps;
+    int token_writes;
   } job_t;
 
   typedef struct {
@@ -1445,6 +1471,7 @@ module tb_top
   endfunction
 
   localparam int JOB_FIELDS = 31;
+  localparam int BATCH_JOB_FIELDS = 33;
 
   job_t jobs[$];
   bit session_fields = 1'b0;
@@ -1500,7 +1527,8 @@ module tb_top
     ) > 0) begin
       split_words(text, words);
       if (words.size() == 0 || words[0][0] == "#") continue;
-      if (words[0] != "JOB" || (words.size() != 15 && words.size() != JOB_FIELDS)) begin
+      if (words[0] != "JOB" || (words.size() != 15 && words.size() != JOB_FIELDS &&
+                                words.size() != BATCH_JOB_FIELDS)) begin
         fail($sformatf("results.txt: cannot parse '%s'", text));
         continue;
       end
@@ -1526,7 +1554,10 @@ module tb_top
       job.rand_bytes = 0;
       job.image_bytes = 0;
       job.layers = 0;
-      if (words.size() == JOB_FIELDS) begin
+      job.batch_sequence = -1;
+      job.other_steps = 0;
+      job.token_writes = 0;
+      if (words.size() >= JOB_FIELDS) begin
         job.ring = int'(decimal_value(words[15]));
         job.layer_switch = decimal_value(words[16]) != 0;
         job.save = 32'(hex_value(words[17]));
@@ -1544,6 +1575,12 @@ module tb_top
         job.norm_offset = longint'(decimal_value(words[29]));
         job.norm_bytes = longint'(decimal_value(words[30]));
         session_fields = 1'b1;
+      end
+
+      // a sequence of a batched job, and the steps of sequence 1 for sequence 0
+      if (words.size() == BATCH_JOB_FIELDS) begin
+        job.batch_sequence = int'(decimal_value(words[31]));
+        job.other_steps = int'(decimal_value(words[32]));
       end
       job.key = job.ring << 16 | job.slot;
       jobs.push_back(job);
@@ -1754,6 +1791,7 @@ module tb_top
     turn_closed = 1'b0;
     turn_units = 0;
     turn_layer = -1;
+    foreach (jobs[i]) jobs[i].token_writes = 0;
   endfunction
 
   function automatic bit contains(longint first, longint last, logic [31:0] start, longint length);
@@ -1863,6 +1901,16 @@ module tb_top
     longint row_end;
     if (job.layer_switch && in_span(address, 16 * longint'(beats), job.save, job.save_bytes))
       return MARK_SAVE;
+
+    // A step of a batched job writes the token of sequence 0 first, so that
+    // write ends the step only once sequence 1 has stopped. Each token write
+    // is a burst of its own.
+    if (job.batch_sequence == 0 && in_span(
+            address, 16 * longint'(beats), job.tokens + 32'(2 * job.prompt), 2 * longint'(job.count)
+        )) begin
+      jobs[index].token_writes++;
+      return jobs[index].token_writes > job.other_steps ? MARK_STEP : MARK_NONE;
+    end
     if (job.mode != 2 && in_span(
             address, 16 * longint'(beats), job.tokens + 32'(2 * job.prompt), 2 * longint'(job.count)
         ))
@@ -2041,6 +2089,68 @@ module tb_top
     end
   end
 
+  // Drain of a batched job's fault
+
+  // A batched job that ends with BAD_TOKEN, BAD_TRIT or a bus error has no
+  // read burst of its ring open when its status block goes out on AW. The
+  // code comes with the beat, so the count at AW is kept until then. A fetch
+  // error (DETAIL the slot address) is left out, because it drops the rest
+  // of its read. Reads of an image both rings run count only on one ring.
+  int drain_read_owners[$];
+  int drain_reads_at_status[int];
+  int unsigned drain_reports = 0;
+
+  function automatic bit batched_key(int key);
+    foreach (jobs[i]) if (jobs[i].key == key && jobs[i].batch_sequence >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void drain_reset();
+    drain_read_owners.delete();
+    drain_reads_at_status.delete();
+  endfunction
+
+  // One clock edge: reads taken and finished, then a status block of a batched job on AW
+  function automatic void drain_step();
+    int owner;
+    int key;
+    int open = 0;
+    if (rvalid && rready && rlast && drain_read_owners.size() != 0)
+      void'(drain_read_owners.pop_front());
+    if (arvalid && arready) begin
+      owner = descriptor_ring(araddr);
+      if (owner < 0) owner = burst_owner(araddr, int'(arlen) + 1);
+      drain_read_owners.push_back(owner);
+    end
+    key = awvalid && awready ? status_key(awaddr) : -1;
+    if (key < 0 || !batched_key(key)) return;
+    foreach (drain_read_owners[i]) begin
+      if (drain_read_owners[i] == key >> 16 || (drain_read_owners[i] < 0 && ring1_size == 0))
+        open++;
+    end
+    drain_reads_at_status[key] = open;
+  endfunction
+
+  function automatic void drain_check(int key, logic [127:0] beat);
+    logic [7:0] code = beat[7:0];
+    bit fetch_error = beat[127:96] == status_address(key) - 32'd48;
+    bit fault = code >= CODE_BAD_TOKEN && code <= CODE_AXI_DECERR && !fetch_error;
+    if (!drain_reads_at_status.exists(key)) return;
+    if (fault && drain_reads_at_status[key] != 0) begin
+      if (drain_reports < 4)
+        fail($sformatf(
+             "status block of %s with code %0d raised with %0d read bursts of its ring open",
+             key_name(
+                 key
+             ),
+             code,
+             drain_reads_at_status[key]
+             ));
+      drain_reports++;
+    end
+    drain_reads_at_status.delete(key);
+  endfunction
+
   // ABORT to idle at the ports
 
   // The time runs from the access cycle of the ABORT write to the cycle in
@@ -2207,8 +2317,10 @@ module tb_top
       kv_read_gap_void = 1'b0;
       port_reset();
       abort_reset();
+      drain_reset();
     end else begin
 
+      drain_step();
       if (arvalid && arready) check_kv_read(araddr, int'(arlen) + 1);
 
       // cycles in a row with K/V record data still to be taken
@@ -2268,7 +2380,10 @@ module tb_top
       if (wvalid && wready && writes_open.size() != 0) begin
         check_strobes(writes_open[0].address + 32'(16 * write_beat), wstrb);
         if (write_beat == 0) writes_open[0].code = wdata[7:0];
-        if (writes_open[0].status) status_issued[status_key(writes_open[0].address)] = wdata;
+        if (writes_open[0].status) begin
+          status_issued[status_key(writes_open[0].address)] = wdata;
+          if (write_beat == 0) drain_check(status_key(writes_open[0].address), wdata);
+        end
         beat_lines.push_back(writes_open[0].address + 32'(16 * write_beat));
         beat_strobes.push_back(wstrb);
         write_beat++;
@@ -2359,13 +2474,17 @@ module tb_top
       bit ended_ok;
       string where = key_name(job.key);
 
+      if (job.batch_sequence >= 0) where = $sformatf("%s sequence %0d", where, job.batch_sequence);
+
       // the memory drops a status write answered with an error, so we take the beat issued
       if (status_failed.exists(job.key) && status_failed[job.key]) begin
         status = status_issued[job.key];
         where  = {where, " (status write failed)"};
       end
       generated = int'(status[63:32]);
-      scored = int'(status[95:64]);
+      if (job.batch_sequence == 0) generated = int'(status[47:32]);
+      if (job.batch_sequence == 1) generated = int'(status[63:48]);
+      scored   = int'(status[95:64]);
       ended_ok = status[31:0] == 32'(CODE_OK);
 
       if (!clean_lines.exists(job.tokens[31:4])) begin
@@ -2650,9 +2769,12 @@ module tb_top
   function automatic void check_counters(longint unsigned cycles, longint unsigned bitlinear,
                                          longint unsigned busy);
     bit aborted = 1'b0;
-    foreach (jobs[i]) if (job_code(jobs[i].key) == 32'(CODE_ABORTED)) aborted = 1'b1;
+    foreach (jobs[i]) begin
+      logic [7:0] code = job_code(jobs[i].key);
+      if (code != CODE_OK && code != CODE_BAD_DESCRIPTOR) aborted = 1'b1;
+    end
 
-    // an abort case whose job ended OK after all counts the whole job
+    // a case whose job may be cut short, but ended OK after all, counts the whole job
     if (!aborted && busy_low >= 0 && busy_high > busy_low) begin
       $display("[tb] no job ended ABORTED, so CNT_BUSY must be %0d", busy_high);
       busy_low = busy_high;
@@ -2766,6 +2888,7 @@ module tb_top
     void'($value$plusargs("reset_at_write=%d", reset_at_write));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("max_rd_bytes=%d", max_rd_bytes));
+    void'($value$plusargs("min_rd_bytes=%d", min_rd_bytes));
     void'($value$plusargs("max_wr_bytes=%d", max_wr_bytes));
     if ($value$plusargs("pprot=%d", pprot_value)) $display("[tb] pprot driven as %0d", pprot_value);
     if ($value$plusargs("first_access=%s", first_access)) begin
@@ -2845,6 +2968,8 @@ module tb_top
              ));
       if (max_rd_bytes != 0 && memory.bytes_read > max_rd_bytes)
         fail($sformatf("%0d bytes read, at most %0d expected", memory.bytes_read, max_rd_bytes));
+      if (memory.bytes_read < min_rd_bytes)
+        fail($sformatf("%0d bytes read, at least %0d expected", memory.bytes_read, min_rd_bytes));
       if (max_wr_bytes != 0 && memory.bytes_written > max_wr_bytes)
         fail($sformatf("%0d bytes written, at most %0d expected", memory.bytes_written, max_wr_bytes
              ));
