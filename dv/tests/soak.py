@@ -16,8 +16,9 @@ MAX_V = 8192
 # take two to four times the sum below, so it is scaled by 3.
 BUDGET = 5_000_000
 
-# share of tests that put jobs on both rings
+# share of tests that put jobs on both rings, and of the others that run batched jobs
 RINGS_SHARE = 0.25
+BATCH_SHARE = 0.2
 
 
 def window_steps(mode, P, N, C, kv):
@@ -349,6 +350,83 @@ def draw_two_rings(rng, name):
     return f"{name} | {config} | {' '.join(case)} | {' '.join(plusargs)} | pass"
 
 
+def draw_batched(rng, name):
+    """Batched jobs, on ring 0 or on ring 1 beside a single-sequence job of ring 0.
+
+    C is cut to half the build's capacity, and each sequence draws its own P
+    and N, sliding or not.
+    """
+    cut = rng.random() < 0.2
+    caps = CUT if cut else FULL
+    half = dict(caps, C=caps["C"] // 2)
+    for _ in range(1000):
+        shape = draw_shape(rng, half)
+        mode = rng.choice(("batch-greedy", "batch-greedy", "batch-sampled"))
+        jobs = 2 if rng.random() < 0.25 else 1
+        kv = rng.random() < 0.5
+        P0, N0 = draw_prompt(rng, "greedy", shape["C"])
+        P1, N1 = draw_prompt(rng, "greedy", shape["C"])
+        single = mode.replace("batch-", "")
+        cycles = jobs * (job_cycles(shape, single, P0, N0, shape["C"], kv)
+                         + job_cycles(shape, single, P1, N1, shape["C"], kv))
+        if cycles <= BUDGET:
+            break
+    else:
+        sys.exit("no batched draw fits the cycle budget")
+
+    if not descriptor_ok(shape, half, [single], P0, N0, [shape["C"]]) or \
+            not descriptor_ok(shape, half, [single], P1, N1, [shape["C"]]):
+        sys.exit(f"{name}: the draw breaks a descriptor check")
+
+    fields = ",".join(str(shape[key]) for key in ("L", "H", "F", "V", "C", "P_ROPE"))
+    case = [f"--shape {fields}", f"--seed {rng.randint(1, 999999)}"]
+    sequence = [f"--seq1-gen {N1}"]
+    if rng.random() < 0.1 and P1 == P0:
+        sequence.append("--seq1-same-prompt")
+    else:
+        sequence += [f"--seq1-prompt-length {P1}", f"--seq1-seed {rng.randint(1, 999999)}"]
+    sources = ("xorshift", "xorshift", "zero", "ones", "boundary")
+    if rng.random() < 0.2:
+        # ring 1 runs the batched jobs beside one greedy job of ring 0
+        case += [f"--prompt-length {P0}", f"--gen {N0}", f"--ring1-jobs {jobs}",
+                 f"--ring1-mode {mode}", f"--ring1-prompt-length {P0}", f"--ring1-gen {N0}",
+                 f"--layer-switch {rng.randint(0, 1)},{rng.randint(0, 1)}"]
+        if kv:
+            case.append("--ring1-kv")
+        if mode == "batch-sampled":
+            case += [f"--ring1-words {rng.choice(sources)}" for _ in range(jobs)]
+    else:
+        case += [f"--mode {mode}", f"--prompt-length {P0}", f"--gen {N0}"]
+        if jobs > 1:
+            case.append(f"--jobs {jobs}")
+        if kv:
+            case.append("--kv")
+        if mode == "batch-sampled":
+            case += [f"--words {rng.choice(sources)}" for _ in range(jobs)]
+    case += sequence
+    if mode == "batch-sampled":
+        case.append(f"--seq1-words {rng.choice(sources)}")
+    if cut:
+        case.append("--build cut")
+    if rng.random() < 0.15:
+        case.append("--profile stress")
+    if rng.random() < 0.15:
+        case.append("--container-junk")
+    if rng.random() < 0.3:
+        case.append(f"--skew {16 * rng.randint(0, 255):#x}")
+    if rng.random() < 0.15:
+        case.append(f"--data-base {rng.choice((0x100000, 0x40000000, 0x80000000, 0xC0000000)):#x}")
+
+    # The cycle model of +counter_check follows single-sequence jobs, so these
+    # draws check CNT_BUSY and CNT_BITLINEAR with +busy_check.
+    plusargs = draw_bus(rng)
+    if rng.random() < 0.08:
+        plusargs.append(f"+reset_at={rng.randint(300, 4000)}")
+    plusargs.append("+busy_check")
+    config = "cut" if cut else "full"
+    return f"{name} | {config} | {' '.join(case)} | {' '.join(plusargs)} | pass"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -356,16 +434,20 @@ def main():
     parser.add_argument("--out", help="test list to write, standard output by default")
     args = parser.parse_args()
 
-    # The two-ring draws come from a generator of their own, so that every
-    # single-ring test keeps the arguments it had under the same seed before.
+    # The two-ring and batched draws come from generators of their own, so
+    # that every other test keeps the arguments it had under the same seed.
     rng = random.Random(args.seed)
     rings_rng = random.Random(f"two rings {args.seed}")
+    batch_rng = random.Random(f"batched {args.seed}")
     lines = [f"# make soak, seed {args.seed}, {args.count} tests"]
     for index in range(args.count):
         name = f"soak_s{args.seed}_{index:03d}"
         line = draw_test(rng, name)
+        batched = batch_rng.random() < BATCH_SHARE
         if rings_rng.random() < RINGS_SHARE:
             line = draw_two_rings(rings_rng, name)
+        elif batched:
+            line = draw_batched(batch_rng, name)
         lines.append(line)
     text = "\n".join(lines) + "\n"
     if args.out:
