@@ -137,17 +137,18 @@ def make_parser():
                         help="bus error that ends job 0")
     parser.add_argument("--axi-error-on",
                         choices=("weight", "write", "token", "status", "tables", "tokens",
-                                 "kv-write", "kv-read", "save", "restore", "rand", "norm", "e8",
-                                 "block"),
+                                 "kv-write", "kv-read", "save", "restore", "rand", "embed",
+                                 "norm", "e8", "block"),
                         default="weight",
                         help="first trit page of the image, a logits row write, a token write "
                              "or the status write of a job that otherwise ends OK. With two rings "
                              "or layer switching also the first EXP page (tables), the first "
                              "line of the prompt (tokens), of the K/V buffer (kv-write, kv-read) "
                              "or of the save area (save, restore). On a batched job 0 also "
-                             "tables, tokens, kv-write, kv-read, the random words (rand), a "
-                             "page of the norm weights (norm) or of E8 read by the head alone "
-                             "(e8), and the sequence block (block)")
+                             "tables, tokens, kv-write, kv-read, the random words (rand), the E8 "
+                             "row of a window token of one sequence (embed), a page of the "
+                             "norm weights (norm) or of E8 read by the head alone (e8), and "
+                             "the sequence block (block)")
     parser.add_argument("--axi-error-at", type=int, default=1,
                         help="logits row (scoring), or generation step, of a write error")
     parser.add_argument("--abort-after", type=int, help="cycles from the doorbell to ABORT of job 0")

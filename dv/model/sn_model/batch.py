@@ -15,7 +15,7 @@ from .jobs import (ABORTED, BAD_DESCRIPTOR, BATCH_SAMPLED, GREEDY, OK, SAMPLED,
                    sequence_descriptors)
 
 # bus errors on the traffic of one sequence, and on the traffic both share
-SEQUENCE_FAULTS = ("tokens", "write", "token", "kv-write", "kv-read", "rand")
+SEQUENCE_FAULTS = ("tokens", "write", "token", "kv-write", "kv-read", "rand", "embed")
 SHARED_FAULTS = ("weight", "tables", "norm", "e8", "block", "status")
 BLOCK_FIELDS = ("P", "N", "tokens", "logits", "kv", "rand")
 
@@ -293,12 +293,7 @@ def _embedding_page(job, memory):
     d = job.descriptor
     sections = layout(d.shape)
     start, end = d.image + sections.O_E, d.image + sections.O_G
-    windows = set()
-    for placed in (job, job.sequence1):
-        single = placed.descriptor
-        first = max(0, single.P - single.C)
-        raw = memory.read(single.tokens + 2 * first, 2 * (single.P - first))
-        windows |= set(np.frombuffer(raw, dtype="<u2").tolist())
+    windows = set().union(*_windows(job, memory))
     address = align(start, PAGE)
     while address + LINE <= end:
         first = (address - start) // d.shape.D
@@ -307,6 +302,36 @@ def _embedding_page(job, memory):
             return address
         address += PAGE
     raise ValueError("every page boundary of E8 falls in a window token's row")
+
+
+def _windows(job, memory):
+    """Window tokens of each sequence in the first step."""
+    windows = []
+    for placed in (job, job.sequence1):
+        single = placed.descriptor
+        first = max(0, single.P - single.C)
+        raw = memory.read(single.tokens + 2 * first, 2 * (single.P - first))
+        windows.append(set(np.frombuffer(raw, dtype="<u2").tolist()))
+    return windows
+
+
+def _embedding_row(job, number, memory):
+    """(line, burst address) of an E8 row that only sequence `number` embeds.
+
+    The line lies inside the row of a window token of that sequence alone,
+    and the row does not cross a page, so the one burst that reads it starts
+    at the row's first line.
+    """
+    d = job.descriptor
+    start = d.image + layout(d.shape).O_E
+    windows = _windows(job, memory)
+    for token in sorted(windows[number] - windows[1 - number]):
+        row = start + token * d.shape.D
+        end = row + d.shape.D
+        line = align(row, LINE)
+        if line + LINE <= end and row // PAGE == (end - 1) // PAGE:
+            return line, row - row % LINE
+    raise ValueError(f"no window token of sequence {number} alone has a row to fault")
 
 
 def _abort(job, meets_end):
@@ -389,6 +414,11 @@ def inject(case, placed, memory):
     elif place == "e8":
         address = _embedding_page(job, memory)
         _first_step(job, loose_rows=True)
+    elif place == "embed":
+        line, address = _embedding_row(job, number, memory)
+        _first_step(job)
+        _finish(job, code, source, address)
+        return [f"{case.axi_error.upper()} {line:08X} {line + LINE - 1:08X} R 1"]
     elif place == "tokens":
         if single.P > single.C:
             raise ValueError("a token read error needs a prompt that starts the first window")

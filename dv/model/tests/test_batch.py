@@ -273,7 +273,7 @@ def job_bounds(folder):
 
 @pytest.mark.parametrize("place,sequence,code,source", [
     ("tokens", 1, AXI_SLVERR, 2), ("kv-write", 0, AXI_DECERR, 1), ("weight", 0, AXI_SLVERR, 0),
-    ("tables", 1, AXI_DECERR, 0), ("norm", 0, AXI_DECERR, 0)])
+    ("tables", 1, AXI_DECERR, 0), ("norm", 0, AXI_DECERR, 0), ("embed", 1, AXI_SLVERR, 2)])
 def test_first_step_faults(tmp_path, place, sequence, code, source):
     case = batched_case(place, axi_error="slverr" if code == AXI_SLVERR else "decerr",
                         axi_error_on=place, axi_error_seq=sequence, skew=0x500)
@@ -291,6 +291,23 @@ def test_first_step_faults(tmp_path, place, sequence, code, source):
         assert detail == target.buffers[place.split("-")[0]]
     meta = dict(line.split("=", 1) for line in (tmp_path / "meta.txt").read_text().splitlines())
     assert int(meta["busy_cycles_min"]) < int(meta["busy_cycles_max"])
+
+
+def test_e8_fault_misses_every_window_row(tmp_path):
+    case = batched_case("e8", shape=Shape(2, 1, 48, 1000, 8, 8), axi_error="decerr",
+                        axi_error_on="e8")
+    placed = build_case(case, tmp_path)
+    (word, generated, _, detail), _ = status_words(tmp_path)
+    assert (word, generated) == (AXI_DECERR, 0) and detail % 4096 == 0
+    d = placed[0].descriptor
+    token = (detail - d.image - layout(d.shape).O_E) // d.shape.D
+    memory = LineMemory(tmp_path / "memory.hex")
+    for job in (placed[0], placed[0].sequence1):
+        single = job.descriptor
+        prompt = np.frombuffer(memory.read(single.tokens, 2 * single.P), dtype="<u2").tolist()
+        assert token not in prompt[max(0, single.P - single.C):]
+        # the head may have written part of each first row before the error
+        assert (single.logits, 4 * d.V) in job.loose
 
 
 def test_write_faults_keep_each_half(tmp_path):
