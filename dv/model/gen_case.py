@@ -221,7 +221,29 @@ def make_parser():
                          help="after a bus event, as --ring1-doorbell-on, write each ring's "
                               "CTRL with LAYER_SWITCH inverted and ENABLE kept. Each ring holds "
                               "one job, taken before the event, which keeps the value it sampled")
+    add_sharing_options(session)
     return parser
+
+
+def add_sharing_options(group):
+    group.add_argument("--overlap", type=parse_overlap, default=(),
+                       help="buffers of ring 1's first job laid over those of ring 0's first job: "
+                            "tokens, logits, kv or save, comma separated. The data there is left "
+                            "free, and so are the results of jobs that read it back")
+    group.add_argument("--reader-ring", type=int, choices=(0, 1),
+                       help="the first job of this ring takes as its prompt the whole sequence "
+                            "of the other ring's first job, in that job's token buffer")
+    group.add_argument("--reader-after", action="store_true",
+                       help="ring the reader's doorbell once the writer's head has moved on, so "
+                            "its results are checked. Otherwise only its completion is")
+
+
+def parse_overlap(text):
+    kinds = tuple(kind for kind in text.split(",") if kind)
+    for kind in kinds:
+        if kind not in ("tokens", "logits", "kv", "save"):
+            raise argparse.ArgumentTypeError(f"unknown overlap {kind}")
+    return kinds
 
 
 def main():
@@ -280,7 +302,8 @@ def main():
         reserved0=args.reserved0, ring1_doorbell=args.ring1_doorbell,
         ring1_doorbell_on=args.ring1_doorbell_on, fault_ring=args.axi_error_ring,
         axi_error_skip=args.axi_error_skip, abort_ring=args.abort_ring,
-        layer_switch_write=args.layer_switch_write)
+        layer_switch_write=args.layer_switch_write, overlap=args.overlap,
+        reader_ring=args.reader_ring, reader_after=args.reader_after)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

@@ -136,6 +136,9 @@ class CaseSpec:
     axi_error_skip: int = 0         # bursts on the error line that pass before it fails
     abort_ring: str = "0"           # 0, 1 or both
     layer_switch_write: str = None  # bus event after which both LAYER_SWITCH bits flip
+    overlap: tuple = ()             # buffers of ring 1's first job laid over ring 0's first job
+    reader_ring: int = None         # ring whose first job reads the other first job's sequence
+    reader_after: bool = False      # its slot is taken once that job has completed
 
     @property
     def sessions(self):
@@ -1205,8 +1208,9 @@ def build_case(case, out_dir):
                          ring=1, seed=seed1)
     images_by_base = {base: (base, data, loaded) for base, data, loaded in images.values()}
     if case.sessions:
-        from .sessions import place_reserved
+        from .sessions import place_reserved, share_buffers
         errors += place_reserved(case, placed, memory)
+        share_buffers(case, placed, memory, allocator)
     for job in placed:
         job.ring_base = case.ring1_base if job.ring else case.ring_base
         slot = job.ring_base + SLOT_BYTES * job.slot
@@ -1218,7 +1222,11 @@ def build_case(case, out_dir):
 
     # jobs run in ring order, each on the memory the ones before it left
     running = memory.copy()
-    for job in placed:
+    order = placed
+    if case.sessions:
+        from .sessions import run_order
+        order = run_order(case, placed)
+    for job in order:
         _, own_image, own_model = images_by_base[job.image_base]
         job.result = _run(job, memory, own_image, own_model, case.capacity, case.trace_steps,
                           running)
@@ -1340,6 +1348,10 @@ def build_case(case, out_dir):
         meta["busy_cycles_min"] = exact
         meta["busy_cycles_max"] = exact + sum(_busy_cycles(job, job.clean.steps) for job in placed
                                               if job.result.status.code == ABORTED)
+    if case.sessions:
+        from .sessions import busy_meta, write_free
+        busy_meta(meta, placed)
+        write_free(case, placed, out_dir)
     with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
         for key, value in meta.items():
             handle.write(f"{key}={value}\n")

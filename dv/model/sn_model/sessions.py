@@ -2,15 +2,19 @@
 
 import numpy as np
 
+import os
+
 from .case import (AXI_CODES, CTRL_ABORT, CTRL_ENABLE, CTRL_LAYER_SWITCH, ERR_RING,
-                   ERR_RING1, ERR_VALID, ID_VALUE, IRQ_DONE, IRQ_ERROR, LINE, MEMORY_WAIT, PAGE,
-                   REG_CTRL, REG_ERR_CODE, REG_ERR_DETAIL, REG_ERR_SLOT, REG_ID, REG_IRQ_ENABLE,
-                   REG_IRQ_STATUS, REG_RING_BASE, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL,
-                   REG_STATUS, REG_VERSION, RING1_OFFSET, SAVE_ROW_BYTES_PER_HEAD, TABLE_CYCLES,
-                   VERSION_VALUE, WORD_MASK, _abort_trigger, _first_trit_page, _score_row_error,
-                   _step_row_error, _token_write_error, _work, align)
+                   ERR_RING1, ERR_VALID, ID_VALUE, IRQ_DONE, IRQ_ERROR, LINE, LOGIT_FILL,
+                   MEMORY_WAIT, PAGE, REG_CTRL, REG_ERR_CODE, REG_ERR_DETAIL, REG_ERR_SLOT, REG_ID,
+                   REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_RING_BASE, REG_RING_HEAD, REG_RING_SIZE,
+                   REG_RING_TAIL, REG_STATUS, REG_VERSION, RING1_OFFSET, SAVE_ROW_BYTES_PER_HEAD,
+                   TABLE_CYCLES, TOKEN_FILL, VERSION_VALUE, WORD_MASK, _abort_trigger,
+                   _busy_cycles, _first_trit_page, _score_row_error, _step_row_error,
+                   _token_write_error, _work, align)
 from .image import layout
-from .jobs import ABORTED, OK, SCORING, SLOT_BYTES, STATUS_OFFSET, JobResult, Status
+from .jobs import (ABORTED, BAD_DESCRIPTOR, OK, SCORING, SLOT_BYTES, STATUS_OFFSET, JobResult,
+                   Status, Step, scoring_windows)
 
 FAULT_KINDS = ("weight", "tables", "tokens", "write", "token", "kv-write", "kv-read", "save",
                "restore", "status")
@@ -22,6 +26,8 @@ RESERVED_KINDS = ("spare", "junk", "unmapped")
 
 # candidate bases of an unmapped save span, tried in order
 UNMAPPED_BASES = (0xC0000000, 0x40000000, 0xE0000000, 0x00400000)
+
+OVERLAP_KINDS = ("tokens", "logits", "kv", "save")
 
 
 def ring_register(register, ring):
@@ -67,6 +73,8 @@ def check_case(case, aborted):
             models1.count("own") > 1:
         raise ValueError("a bad trit in ring 1's own model leaves no clean job after it, "
                          "give the later ring 1 jobs the shared model")
+    if case.overlap or case.reader_ring is not None or case.reader_after:
+        _check_sharing(case, aborted)
     rings = {0: case.jobs, 1: case.ring1_jobs}
     for ring in aborted_rings(case):
         if len(rings[ring]) < 2:
@@ -82,6 +90,25 @@ def check_case(case, aborted):
                              "runs")
         if aborted:
             raise ValueError("a case takes a bus error or an ABORT, not both")
+
+
+def _check_sharing(case, aborted):
+    if not case.jobs or not case.ring1_jobs:
+        raise ValueError("buffers shared between the rings need jobs on both rings")
+    if aborted or case.axi_error or case.layer_switch_write is not None:
+        raise ValueError("shared buffers go without faults, ABORT or LAYER_SWITCH writes")
+    if case.overlap and case.reader_ring is not None:
+        raise ValueError("a case lays buffers over each other or lets one ring read the other's "
+                         "tokens, not both")
+    if any(kind not in OVERLAP_KINDS for kind in case.overlap):
+        raise ValueError(f"overlaps are of {', '.join(OVERLAP_KINDS)}")
+    if case.reader_after and case.reader_ring is None:
+        raise ValueError("a reader that waits for the writer needs --reader-ring")
+    if case.reader_ring not in (None, 0, 1):
+        raise ValueError("the reader is ring 0 or ring 1")
+    if case.reader_after and (case.ring1_doorbell or case.ring1_doorbell_on is not None):
+        raise ValueError("the reader's doorbell waits for the writer's completion, so the "
+                         "doorbell options do not apply")
 
 
 def _overlaps(memory, start, size):
@@ -125,6 +152,200 @@ def place_reserved(case, placed, memory):
         errors += [f"DECERR {base:08X} {base + size - 1:08X} R",
                    f"DECERR {base:08X} {base + size - 1:08X} W"]
     return errors
+
+
+# buffers shared between the rings
+
+def _share(job, spans, loose):
+    """Spans of a job whose data the other ring may change, and whether its results follow."""
+    job.free_spans = getattr(job, "free_spans", []) + spans
+    job.shared_loose = getattr(job, "shared_loose", False) or loose
+
+
+def _sequence(writer, reader, memory, allocator):
+    """The reader's prompt is the writer's whole sequence, in one token buffer.
+
+    The tokens the writer will write start as valid IDs rather than the fill,
+    so a reader taken early reads tokens below V whichever bytes it sees.
+    """
+    w, r = writer.descriptor, reader.descriptor
+    if w.mode == SCORING:
+        raise ValueError("the writer is a generation job")
+    if r.V < w.V:
+        raise ValueError("the reader's V must hold every token of the writer")
+    length = w.P + w.N
+    count = r.N if r.mode != SCORING else 0
+    prompt = memory.read(w.tokens, 2 * w.P)
+    base = allocator.take(2 * (length + count) + LINE, TOKEN_FILL)
+    filler = b"".join(prompt[2 * (k % w.P):2 * (k % w.P) + 2] for k in range(w.N))
+    memory.write(base, prompt + filler)
+    w.tokens = r.tokens = base
+    writer.buffers["tokens"] = reader.buffers["tokens"] = base
+    r.P = length
+    reader.sizes.update(prompt=length, tokens=2 * (length + count), room=2 * (length + count))
+    if r.mode == SCORING:
+        rows = length - 1
+        r.logits = reader.buffers["logits"] = allocator.take(4 * r.V * rows, LOGIT_FILL)
+        reader.sizes["logits"] = 4 * r.V * rows
+
+
+def _lay_over(kind, first, second):
+    """Point a buffer of the second job at the same buffer of the first."""
+    a, b = first.descriptor, second.descriptor
+    if kind == "tokens":
+        if SCORING in (a.mode, b.mode) or a.V != b.V or b.N > a.N:
+            raise ValueError("shared tokens need two generation jobs of one V, the second "
+                             "with N at most that of the first")
+        b.tokens, b.P = a.tokens, a.P
+        second.buffers["tokens"] = a.tokens
+        second.sizes.update(prompt=a.P, tokens=2 * (a.P + b.N), room=2 * (a.P + b.N))
+        spans = [(a.tokens + 2 * a.P, 2 * b.N)]
+        loose = True
+    elif kind == "logits":
+        if not 0 < second.sizes["logits"] <= first.sizes["logits"]:
+            raise ValueError("shared logits need the second job's rows to fit the first's buffer")
+        b.logits = second.buffers["logits"] = a.logits
+        spans = [(a.logits, second.sizes["logits"])]
+        loose = False
+    elif kind == "kv":
+        if not 0 < second.sizes["kv"] <= first.sizes["kv"]:
+            raise ValueError("shared K/V records need KV_EN on both jobs and the second buffer "
+                             "no larger than the first")
+        b.kv = second.buffers["kv"] = a.kv
+        spans = [(a.kv, first.sizes["kv"])]
+        loose = True
+    else:
+        if not first.layer_switch or not second.layer_switch or \
+                first.sizes["save"] != second.sizes["save"]:
+            raise ValueError("shared save areas need layer switching on both rings and one size")
+        b.save = first.buffers["save"] | (b.save & 0xF)
+        second.buffers["save"] = first.buffers["save"]
+        spans = [(first.buffers["save"], first.sizes["save"])]
+        loose = True
+    for job in (first, second):
+        _share(job, spans, loose)
+
+
+def share_buffers(case, placed, memory, allocator):
+    if case.reader_ring is not None:
+        reader = ring_jobs(placed, case.reader_ring)[0]
+        writer = ring_jobs(placed, 1 - case.reader_ring)[0]
+        _sequence(writer, reader, memory, allocator)
+        reader.reads_from = writer
+        _share(reader, [], not case.reader_after)
+    for kind in case.overlap:
+        _lay_over(kind, ring_jobs(placed, 0)[0], ring_jobs(placed, 1)[0])
+
+
+def run_order(case, placed):
+    """Ring order, except that a reader runs after the job whose tokens it reads."""
+    readers = [job for job in placed if getattr(job, "reads_from", None) is not None]
+    order = [job for job in placed if job not in readers]
+    for reader in readers:
+        order.insert(order.index(reader.reads_from) + 1, reader)
+    return order
+
+
+def _free_steps(job):
+    """Fewest and most invocations of a job whose data the other ring may change.
+
+    Its tokens can differ from the model's, so generation may end on EOS at
+    any step. Scoring runs every window whatever the data.
+    """
+    d = job.descriptor
+    if d.mode == SCORING:
+        steps = [Step(start=start, end=end, head_rows=end - start - first)
+                 for start, end, first in scoring_windows(d.P, d.C)]
+        return steps, steps
+    steps = [Step(start=d.P + k - min(d.P + k, d.C), end=d.P + k) for k in range(d.N)]
+    return steps[:1], steps
+
+
+def _loosen(job):
+    """Code and SCORED exact, GENERATED in its range, tokens and logits left free."""
+    d = job.descriptor
+    clean = job.result
+    job.loose += [(d.logits, job.sizes["logits"]),
+                  (d.tokens + 2 * d.P, job.sizes["tokens"] - 2 * d.P)]
+    if d.mode == SCORING:
+        job.bounds = ((0, 0), (clean.status.scored, clean.status.scored))
+    else:
+        job.status_mask = (WORD_MASK, 0, WORD_MASK, WORD_MASK)
+        job.bounds = ((1, d.N), (0, 0))
+    if clean.status.code != OK:
+        raise ValueError("a job whose data the other ring changes must still end OK in the model")
+
+
+def _shared_results(placed):
+    for job in placed:
+        if getattr(job, "shared_loose", False):
+            _loosen(job)
+            job.work = _free_steps(job)[1]
+        job.loose += getattr(job, "free_spans", [])
+
+
+def busy_meta(meta, placed):
+    """CNT_BUSY bounds once a job faults or its data depends on the other ring.
+
+    A faulting job adds at most the invocations it started, and a job whose
+    tokens the other ring may change runs between one step and all of them.
+    The testbench then takes the range as it is, where an aborted job that
+    ended OK after all would count whole.
+    """
+    faults = [job for job in placed
+              if job.result.status.code not in (OK, BAD_DESCRIPTOR, ABORTED)]
+    shared = [job for job in placed if getattr(job, "shared_loose", False)]
+    if not faults and not shared:
+        return
+    low = high = 0
+    for job in placed:
+        code = job.result.status.code
+        if job in shared:
+            fewest, most = _free_steps(job)
+            low += _busy_cycles(job, fewest)
+            high += _busy_cycles(job, most)
+        elif code == OK:
+            low += _busy_cycles(job)
+            high += _busy_cycles(job)
+        elif code == ABORTED:
+            high += _busy_cycles(job, job.clean.steps)
+        elif code != BAD_DESCRIPTOR:
+            high += _busy_cycles(job, job.work)
+    meta.pop("busy_cycles", None)
+    meta.update(busy_cycles_min=low, busy_cycles_max=high, busy_range=1)
+
+
+def write_free(case, placed, out_dir):
+    """free.txt for the testbench, and no K/V line rule inside a free span.
+
+    FREE gives bytes whose content the other ring may change, LOOSE a job
+    whose tokens, logits and K/V records may differ from its run alone.
+    """
+    path = os.path.join(out_dir, "free.txt")
+    spans = {span for job in placed for span in getattr(job, "free_spans", [])}
+    loose = [job for job in placed if getattr(job, "shared_loose", False)]
+    spans |= {(job.buffers["kv"], job.sizes["kv"]) for job in loose if job.sizes["kv"]}
+    if not spans and not loose:
+        if os.path.exists(path):
+            os.remove(path)
+        return
+    lines = ["# FREE first last, LOOSE ring slot"]
+    lines += [f"FREE {start:08X} {start + size - 1:08X}" for start, size in sorted(spans) if size]
+    lines += [f"LOOSE {job.ring} {job.slot}" for job in loose]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    kv_path = os.path.join(out_dir, "kv_expect.hex")
+    kept = []
+    for text in open(kv_path).read().splitlines():
+        words = text.split()
+        if words and not text.startswith("#"):
+            address = int(words[0], 16)
+            if any(start <= address < start + size for start, size in spans):
+                continue
+        kept.append(text)
+    with open(kv_path, "w") as handle:
+        handle.write("\n".join(kept) + "\n")
 
 
 # faults and aborts
@@ -221,6 +442,7 @@ def _abort(job):
 
 
 def inject_session_faults(case, placed):
+    _shared_results(placed)
     errors = []
     if case.axi_error:
         errors += _inject_fault(case, ring_jobs(placed, case.fault_ring)[0])
@@ -389,10 +611,16 @@ def pair_program(case, placed, ring_size, ring1_size, cycles):
     # doorbells, ring 1 after a delay or a bus event of ring 0
     posted = {ring: 1 if ring in stopped else len(jobs[ring]) for ring in rings}
     order = [1, 0] if case.ring1_doorbell < 0 else [0, 1]
+    if case.reader_after:
+        order = [1 - case.reader_ring, case.reader_ring]
     order = [ring for ring in order if ring in rings]
     write(ring_register(REG_RING_TAIL, order[0]), posted[order[0]] % sizes[order[0]])
     if len(order) == 2:
-        if case.ring1_doorbell_on is not None:
+        if case.reader_after:
+            # the head moves past the writer's slot on its completion edge
+            program.lines.append(f"WAIT_RNE {ring_register(REG_RING_HEAD, order[0]):03X} "
+                                 f"{jobs[order[0]][0].slot:08X} 0000FFFF {cycles}")
+        elif case.ring1_doorbell_on is not None:
             program.lines += _event_lines(case.ring1_doorbell_on, placed, cycles)
         elif case.ring1_doorbell:
             program.lines.append(f"DELAY {abs(case.ring1_doorbell)}")
