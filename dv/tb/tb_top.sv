@@ -273,6 +273,7 @@ module tb_top
   longint abort_access[2] = '{-1, -1};
   longint busy_low = -1;
   longint busy_high = -1;
+  bit busy_range = 1'b0;
 
   function automatic void fail(string reason);
     if (failure == "") failure = reason;
@@ -331,6 +332,9 @@ module tb_top
         busy_low = longint'(decimal_value(text.substr(16, text.len() - 1)));
       if (text.len() > 16 && text.substr(0, 15) == "busy_cycles_max=")
         busy_high = longint'(decimal_value(text.substr(16, text.len() - 1)));
+
+      // a fault or data shared between the rings, where the range stands as given
+      if (text.len() >= 12 && text.substr(0, 11) == "busy_range=1") busy_range = 1'b1;
     end
     $fclose(fd);
   endfunction
@@ -974,6 +978,33 @@ module tb_top
         wait_cycles(int'(limit));
       end
 
+      // WAIT_RNE address data mask limit: read until the value differs from data under mask
+      "WAIT_RNE": begin
+        if (fields != 5) begin
+          fail($sformatf("%s: expected WAIT_RNE address data mask limit", where));
+          ok = 1'b0;
+          return;
+        end
+        limit = decimal_value(words[4]);
+        start = cycle;
+        forever begin
+          apb_read(address[11:0], value, done);
+          if (!done) begin
+            ok = 1'b0;
+            return;
+          end
+          if (((value ^ data) & mask) != 0) break;
+          if (cycle - start > limit) begin
+            fail($sformatf("%s: still %08h after %0d cycles", where, value, limit));
+            dump_registers();
+            ok = 1'b0;
+            return;
+          end
+          wait_cycles(8);
+          if (abort_program) return;
+        end
+      end
+
       "RACE": begin
         race_t race;
         longint unsigned offset;
@@ -1611,7 +1642,7 @@ module tb_top
       else if (job.layer_switch && in_span(address, bytes, job.save, job.save_bytes))
         what = "save area";
       else if (in_span(address, bytes, status_address(job.key), 16)) what = "status block";
-      if (what != "")
+      if (what != "" && !covered_by_open(address, bytes, i))
         fail($sformatf(
              "write burst at %08h to the %s of %s after its status block",
              address,
@@ -1677,7 +1708,7 @@ module tb_top
         if (address >= first && address < prompt_end) in_prompt = 1'b1;
         if (address >= prompt_end && address < last) in_generated = 1'b1;
       end
-      if (in_prompt) problem = "writes a prompt token";
+      if (in_prompt && !in_generated) problem = "writes a prompt token";
       else if (in_generated && strobe == 16'hFFFF) problem = "writes a whole line of tokens";
       else if (!in_generated && strobe != 16'hFFFF)
         problem = "has partial strobes outside the tokens";
@@ -1764,7 +1795,7 @@ module tb_top
   function automatic int burst_job(logic [31:0] address, int unsigned beats);
     longint bytes = 16 * longint'(beats);
     bit hit;
-    if (!session_fields) return -1;
+    if (!session_fields || shared_burst(address, beats)) return -1;
     foreach (jobs[i]) begin
       job_t job = jobs[i];
       hit = in_span(address, bytes, job.tokens, 2 * longint'(job.prompt + job.count));
@@ -1949,6 +1980,124 @@ module tb_top
                    ));
   endfunction
 
+  // Buffers that two sessions share
+
+  // free.txt gives spans whose data the other ring may change (FREE) and
+  // jobs whose results follow from such data (LOOSE). Their bytes are not
+  // compared, but every write must still land in some job's buffers. A burst
+  // that touches buffers of jobs on both rings cannot be given to a session,
+  // and a write to a finished job's buffer is one of a job still running
+  // when that job's buffer holds the same bytes.
+  typedef struct {
+    logic [31:0] first;
+    logic [31:0] last;
+  } free_span_t;
+
+  free_span_t free_spans[$];
+  bit loose_keys[int];
+
+  function automatic void load_free(string path);
+    int fd;
+    string text;
+    string words[$];
+    fd = $fopen({path, "/free.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      split_words(text, words);
+      if (words.size() == 0 || words[0][0] == "#") continue;
+      if (words.size() == 3 && words[0] == "FREE")
+        free_spans.push_back('{first: 32'(hex_value(words[1])), last: 32'(hex_value(words[2]))});
+      else if (words.size() == 3 && words[0] == "LOOSE")
+        loose_keys[int'(decimal_value(words[1]))<<16|int'(decimal_value(words[2]))] = 1'b1;
+      else fail($sformatf("free.txt: cannot parse '%s'", text));
+    end
+    $fclose(fd);
+    $display("[tb] %0d shared spans and %0d jobs with free results", free_spans.size(),
+             loose_keys.size());
+  endfunction
+
+  function automatic bit in_free(logic [31:0] first, longint bytes);
+    foreach (free_spans[i]) begin
+      if (in_span(
+              first,
+              bytes,
+              free_spans[i].first,
+              longint'(free_spans[i].last) - longint'(free_spans[i].first) + 1
+          ))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit loose_job(int key);
+    return loose_keys.exists(key);
+  endfunction
+
+  function automatic bit job_touched(job_t job, logic [31:0] address, longint bytes);
+    bit hit;
+    hit = in_span(address, bytes, job.tokens, 2 * longint'(job.prompt + job.count));
+    hit |= in_span(address, bytes, job.logits, longint'(job.row_bytes) * job.rows);
+    hit |= in_span(address, bytes, job.kv, job.kv_bytes);
+    hit |= in_span(address, bytes, job.rand_words, job.rand_bytes);
+    hit |= job.layer_switch && in_span(address, bytes, job.save, job.save_bytes);
+    return hit;
+  endfunction
+
+  function automatic bit shared_burst(logic [31:0] address, int unsigned beats);
+    bit touched[2] = '{1'b0, 1'b0};
+    foreach (jobs[i]) begin
+      if (job_touched(jobs[i], address, 16 * longint'(beats))) touched[jobs[i].ring] = 1'b1;
+    end
+    return touched[0] && touched[1];
+  endfunction
+
+  // A burst on buffers of both rings ends the turn of the session that owns
+  // the turn when it is that job's token, window or save write. Once a turn
+  // has ended, such a burst may come from either session, so we no longer
+  // know whose turn follows and the next claimed burst starts a new one.
+  function automatic void session_shared(logic [31:0] address, int unsigned beats, bit write);
+    int marker;
+    if (turn_owner < 0) return;
+    if (turn_closed) begin
+      turn_owner = -1;
+      return;
+    end
+    if (!write || active_job[turn_owner] < 0) return;
+    marker = write_marker(active_job[turn_owner], address, beats);
+    if (marker == MARK_NONE) return;
+    turn_closed = 1'b1;
+    turn_marker = marker;
+    turn_close_cycle = longint'(cycle);
+  endfunction
+
+  // Every byte of the burst inside the finished job's buffers also lies in a
+  // buffer of a job whose status block is still to come.
+  function automatic bit covered_by_open(logic [31:0] address, longint bytes, int closed);
+    longint first = longint'(address);
+    longint last = first + bytes - 1;
+    for (longint byte_address = first; byte_address <= last; byte_address++) begin
+      bit covered = 1'b0;
+      if (!job_touched(
+              jobs[closed], 32'(byte_address), 1
+          ) && !in_span(
+              32'(byte_address), 1, status_address(jobs[closed].key), 16
+          ))
+        continue;
+      foreach (jobs[i]) begin
+        if (i != closed && !job_closed.exists(
+                jobs[i].key
+            ) && job_touched(
+                jobs[i], 32'(byte_address), 1
+            ))
+          covered = 1'b1;
+      end
+      if (!covered) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     session_read_t read;
     int owner;
@@ -1993,6 +2142,8 @@ module tb_top
             if (active_job[read.owner] >= 0)
               session_unit(read.owner, image_unit(active_job[read.owner], araddr, int'(arlen) + 1),
                            araddr);
+          end else if (shared_burst(araddr, int'(arlen) + 1)) begin
+            session_shared(araddr, int'(arlen) + 1, 1'b0);
           end else if (turn_owner >= 0 && !turn_closed && active_job[turn_owner] >= 0) begin
             session_unit(turn_owner, image_unit(active_job[turn_owner], araddr, int'(arlen) + 1),
                          araddr);
@@ -2018,6 +2169,8 @@ module tb_top
           if (index >= 0) begin
             owner = jobs[index].ring;
             session_claim(owner, awaddr, "write", write_marker(index, awaddr, int'(awlen) + 1));
+          end else if (shared_burst(awaddr, int'(awlen) + 1)) begin
+            session_shared(awaddr, int'(awlen) + 1, 1'b1);
           end
         end
         session_w.push_back('{address: awaddr, beats: int'(awlen) + 1});
@@ -2385,14 +2538,16 @@ module tb_top
           "[tb] %s: code %0d GENERATED %0d SCORED %0d, answered OKAY from the first: %0d tokens, %0d rows",
           where, status[31:0], generated, scored, bus_generated, bus_scored);
 
-      if (generated != bus_generated)
+      if (generated != bus_generated && !in_free(
+              job.tokens + 32'(2 * job.prompt), 2 * longint'(job.count)
+          ))
         fail($sformatf(
              "%s: GENERATED %0d, but tokens answered OKAY from the first are %0d",
              where,
              generated,
              bus_generated
              ));
-      if (scored != bus_scored)
+      if (scored != bus_scored && !in_free(job.logits, longint'(job.row_bytes) * job.rows))
         fail($sformatf(
              "%s: SCORED %0d, but rows answered OKAY from the first are %0d",
              where,
@@ -2419,7 +2574,9 @@ module tb_top
       // An OK job wrote its whole result, also where an ABORT may have cut
       // it short, so it counts the fault-free run's tokens and rows and every
       // logits row must hold its values.
-      if (ended_ok && (generated != job.generated_high || scored != job.scored_high))
+      if (ended_ok && !loose_job(
+              job.key
+          ) && (generated != job.generated_high || scored != job.scored_high))
         fail($sformatf(
              "%s: code OK with GENERATED %0d and SCORED %0d, the fault-free run gives %0d and %0d",
              where,
@@ -2429,6 +2586,7 @@ module tb_top
              job.scored_high
              ));
       rows_written = ended_ok ? job.rows : scored;
+      if (loose_job(job.key)) continue;
 
       // counted tokens as in the fault-free run, the others untouched or the same
       for (int k = 0; k < job.count; k++) begin
@@ -2436,7 +2594,8 @@ module tb_top
         logic [15:0] actual = token_of(memory.peek(address), address);
         logic [15:0] clean = token_of(clean_line(address), address);
         logic [15:0] start = token_of(start_line(address), address);
-        if (actual === clean || (k >= generated && actual === start)) continue;
+        if (actual === clean || (k >= generated && actual === start) || in_free(address, 2))
+          continue;
         fail($sformatf(
              "%s token %0d at %08h: %04h, the fault-free run writes %04h%s",
              where,
@@ -2456,7 +2615,12 @@ module tb_top
           logic [ 31:0] address = job.logits + 32'(job.row_bytes * row + offset);
           logic [127:0] actual = memory.peek(address);
           logic [127:0] clean = clean_line(address);
-          if (actual === clean || (row >= rows_written && actual === start_line(address))) continue;
+          if (actual === clean || (row >= rows_written && actual === start_line(
+                  address
+              )) || in_free(
+                  address, 16
+              ))
+            continue;
           fail($sformatf(
                "%s logit row %0d line %08h differs from the fault-free run%s",
                where,
@@ -2539,7 +2703,7 @@ module tb_top
     foreach (jobs[j]) begin
       for (longint offset = 0; offset < jobs[j].kv_bytes; offset += 16) begin
         logic [31:0] address = jobs[j].kv + 32'(offset);
-        if (kv_listed.exists(address[31:4])) continue;
+        if (kv_listed.exists(address[31:4]) || in_free(address, 16)) continue;
         fail($sformatf("K/V line %08h of %s is not in kv_expect.hex", address, key_name(jobs[j].key)
              ));
         break;
@@ -2653,7 +2817,7 @@ module tb_top
     foreach (jobs[i]) if (job_code(jobs[i].key) == 32'(CODE_ABORTED)) aborted = 1'b1;
 
     // an abort case whose job ended OK after all counts the whole job
-    if (!aborted && busy_low >= 0 && busy_high > busy_low) begin
+    if (!aborted && !busy_range && busy_low >= 0 && busy_high > busy_low) begin
       $display("[tb] no job ended ABORTED, so CNT_BUSY must be %0d", busy_high);
       busy_low = busy_high;
     end
@@ -2799,6 +2963,7 @@ module tb_top
     load_meta({case_dir, "/meta.txt"});
     load_results(case_dir);
     load_kv_lines(case_dir);
+    load_free(case_dir);
     if ($value$plusargs("err_file=%s", err_file)) begin
       if (memory.load_faults(err_file) < 0) fail($sformatf("cannot open %s", err_file));
     end else begin
