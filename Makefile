@@ -126,10 +126,12 @@ accept:
 # Random jobs drawn from SOAK_SEED against the model, outside CI
 SOAK_SEED ?= 1
 SOAK_COUNT ?= 20
+SOAK_RINGS ?= 0.25
 
 soak:
 	@mkdir -p $(BUILD)/soak
-	$(PYTHON) dv/tests/soak.py --seed $(SOAK_SEED) --count $(SOAK_COUNT) --out $(BUILD)/soak/soak_tests.txt
+	$(PYTHON) dv/tests/soak.py --seed $(SOAK_SEED) --count $(SOAK_COUNT) \
+	  --rings-share $(SOAK_RINGS) --out $(BUILD)/soak/soak_tests.txt
 	$(PYTHON) dv/tests/run_top.py --tests $(BUILD)/soak/soak_tests.txt --build-dir $(BUILD)/soak \
 	  --seed $(SOAK_SEED) --timeout 3600 -j $(JOBS)
 

@@ -354,6 +354,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--out", help="test list to write, standard output by default")
+    parser.add_argument("--rings-share", type=float, default=RINGS_SHARE,
+                        help=f"share of tests with jobs on both rings, {RINGS_SHARE} by default")
     args = parser.parse_args()
 
     # The two-ring draws come from a generator of their own, so that every
@@ -364,7 +366,7 @@ def main():
     for index in range(args.count):
         name = f"soak_s{args.seed}_{index:03d}"
         line = draw_test(rng, name)
-        if rings_rng.random() < RINGS_SHARE:
+        if rings_rng.random() < args.rings_share:
             line = draw_two_rings(rings_rng, name)
         lines.append(line)
     text = "\n".join(lines) + "\n"
