@@ -74,13 +74,15 @@ File               Content
 ``expect.hex``     Expected memory after the run, with a byte mask: every logit row, every token, every status
                    block and the guard line after each buffer
 ``meta.txt``       Shape, mode and bounds for the testbench log, the interrupt wait (``cycles_bound``), and
-                   the expected ``CNT_BUSY`` when every job ends OK or with BAD_DESCRIPTOR
+                   the expected ``CNT_BUSY`` when every job ends OK or with BAD_DESCRIPTOR, or its range
 ``results.txt``    One line per job with its buffers and the lowest and highest ``GENERATED`` and ``SCORED``
                    the model allows
 ``clean.hex``      Token and logit buffers as the fault-free run leaves them
 ``kv_expect.hex``  Every line of every K/V buffer with its record (padding masked) or the buffer's fill, and
                    whether it must hold the record (``=``), may also keep the fill (``?``) or must never be
                    written (``-``), with the spills of each step as comments
+``free.txt``       Two-ring cases with shared buffers only: the spans whose data the other ring may change
+                   (``FREE``) and the jobs whose results follow from such data (``LOOSE``)
 =================  ===========================================================================================
 
 The interrupt wait (``cycles_bound``) is a generous bound, not a performance
@@ -222,7 +224,9 @@ until each reads ``BUSY`` and ``PENDING`` at 0, and ``WAIT_TOUCH`` counts the
 bursts that touch a region where ``WAIT_BURST`` counts those that start in it.
 ``WAIT_ABORT limit`` reads the ``STATUS`` of each ring written ``ABORT`` since
 the last such wait, back to back, and fails unless it reads ``BUSY`` 0 within
-``limit`` cycles of the access cycle of that ``ABORT``.
+``limit`` cycles of the access cycle of that ``ABORT``. ``WAIT_RNE address data
+mask limit`` reads a register until it differs from ``data`` under ``mask``,
+for example a ring's ``RING_HEAD`` until it has moved past a slot.
 
 ``gen_case.py --abort-after N`` writes ``ABORT`` N cycles after the doorbell,
 and ``--abort-on EVENT[:COUNT][:DELAY]`` DELAY cycles after the COUNT-th burst
@@ -372,12 +376,16 @@ Two-ring checks            A K/V buffer shrunk, a ``SAVE`` span laid over a writ
                            that owns another job's buffers, an abort bound of 5 cycles, a layer-switching job
                            relabelled, or logits rows relabelled as token writes
 Ring 1 hand cases          One expected value wrong, in three copies                                             Fail in each
+Shared buffers             The reader of ``rings_tokens_r1_to_r0_after`` run by the model on the writer's        Fail on the reader's logits, on a write outside every
+                           starting tokens, ring 1's second job of ``rings_overlap_tokens`` moved by one logits  buffer, on ``CNT_BUSY``
+                           row in ``results.txt``, a ``CNT_BUSY`` range of ``pair_fault_tokens_r1`` that
+                           ends one below its count
 =========================  ====================================================================================  ========================================================
 
 Tests by feature
 ----------------
 
-The top-level list holds the 418 tests of release 1.0, 40 tests of two
+The top-level list holds the 418 tests of release 1.0, 70 tests of two
 sessions and 10 of the ring 1 registers, grouped below by the feature they aim
 at, although every test also runs the scoreboard, strobe, K/V and bus checks
 above. A trailing ``*`` stands for a family of names.
@@ -419,8 +427,10 @@ Interrupts and counters     ``irq_race_done``, ``irq_race_error``, ``err_log_rac
 Aborts                      ``abort_*``, ``audit_abort_*``
 Requests that meet          ``meet_*``
 Deep narrow jobs            ``soak_s2_026``, ``soak_s2_038``, ``soak_s2_128``, ``soak_s2_198``
-Two sessions                ``pair_*`` (mixed modes, faults, aborts and a reset), ``switch_doorbell_down_*``,
-                            ``ring0_save_unmapped``, ``ring0_reserved_junk``
+Two sessions                ``pair_*`` (mixed modes, faults, aborts and a reset), ``switch_*``, ``meet_pair_*``,
+                            ``ring0_save_unmapped``, ``ring0_reserved_junk``, ``rings_r1_first_*`` (ring 1 first),
+                            ``rings_overlap_*`` (shared buffers), ``rings_tokens_*`` (reads of the other ring's
+                            tokens)
 Ring 1 registers            ``ring1_*``, ``rings_doorbell_pair*``, ``tb_stub_rings``
 ==========================  ================================================================================================================
 
@@ -569,10 +579,18 @@ specification lets a job that becomes ready later wait for the next boundary
 could belong to either session, so they are left out of the ownership and turn
 checks.
 
-The eight mixed-mode ``pair_`` tests and the two-ring soak draws run under
-``+busy_check`` (Limits of the checks, Cycle model of ring 0), which compares
-``CNT_BUSY`` with the model's count for the jobs of both rings and keeps the
-range check of ``CNT_BITLINEAR``. The log gives ``session_bursts_ring0``,
+Every generated two-ring test, the two-ring soak draws and the ring 1
+register cases that run zero descriptors only use ``+busy_check`` (Limits of
+the checks, Cycle model of ring 0). It compares ``CNT_BUSY`` with the model's
+count for the jobs of both rings, keeps the range check of ``CNT_BITLINEAR``,
+and compares ``CNT_RD_BYTES`` and ``CNT_WR_BYTES`` with the beats the memory
+model took, as every counter read does. An aborted job gives a range as in
+release 1.0. A job that ends with a fault adds at most the invocations it
+started, so ``meta.txt`` gives the range from the count of the other jobs to
+that count plus the faulting job's invocations up to the one that faulted,
+with ``busy_range=1`` to make the testbench take the range as it is. A zero
+descriptor adds nothing, which the ring 1 register cases give as
+``busy_cycles=0``. The log gives ``session_bursts_ring0``,
 ``session_bursts_ring1`` and ``session_turns``.
 
 The mixed-mode tests run greedy beside sampled generation (also under
@@ -580,6 +598,14 @@ backpressure), scoring beside cached decode, two sliding cached jobs, two
 models, ring 1 switching at step ends only, a job that starts while the other
 is parked, and rings of three jobs. They use the reference shape at C = 16 or
 L = 2, H = 1, F = 48, V = 68 and C = 8.
+
+The ``rings_r1_first_`` tests ring ring 1 first and ring 0 while ring 1's job
+runs, on ring 1's first read of a weight matrix or 2,500 cycles later, each
+once with ``LAYER_SWITCH`` on ring 1 only (``_switch_r1``) and once on ring 0
+only (``_switch_r0``). Ring 1 runs greedy or scoring jobs at the small shape
+and sampled generation at the reference shape. A negative ``--ring1-doorbell``
+puts ring 1's doorbell first, and ``--ring1-doorbell-on`` with an ``r1.``
+event then waits for a burst of ring 1's job before ring 0's doorbell.
 
 The ``switch_doorbell_down_*`` tests cover row 25 of the design review. Both
 rings run cached decode with layer switching, and ring 1's doorbell comes 0,
@@ -617,6 +643,45 @@ the ring again and checks its next job in full. ``pair_reset_mid`` resets the
 engine at cycle 12,000 with both rings busy and runs the whole program again,
 with a ring 1 read in the first cycle after reset.
 
+``--overlap`` lays a buffer of ring 1's first job over the same buffer of
+ring 0's first job: the generated tokens (the two jobs then read one prompt),
+the logits rows, the K/V records or the save area, or several of them.
+``--reader-ring`` gives the first job of one ring, as its prompt, the whole
+sequence of the other ring's first job in the writer's token buffer. The token
+slots that the writer will fill hold valid IDs until it writes them, so
+whichever bytes the reader sees are tokens below V and it must end OK. With
+``--reader-after`` the program rings the reader's doorbell once the writer's
+``RING_HEAD`` has moved past its slot, and the model runs the reader on the
+writer's tokens. Otherwise the reader is rung after the writer's first token
+write, and only its completion is checked.
+
+Such a case lists in ``free.txt`` the shared spans, and the jobs that read
+back what the other ring may write there (tokens, K/V records or saved rows),
+whose results may then differ from the model. Neither is compared, and the
+``GENERATED`` of such a job need only lie between 1 and N, because other data
+can end it on EOS at any step. Its ``CNT_BUSY`` range runs from its first step
+to all N of them. The code, ``SCORED`` and ``DETAIL`` of every job are still
+exact, each slot must get one status block (a write to a finished job's block
+fails the test), every strobed byte must land in the buffers or status blocks
+of the jobs, the turn check holds, and the second job of each ring, which has
+buffers of its own, must equal its run alone. The lines of a shared K/V buffer
+are left out of ``kv_expect.hex``.
+
+A burst that touches buffers of jobs on both rings belongs to neither session.
+If it is the token, window or save write of the job that holds the turn, it
+ends that turn. Once a turn has ended such a burst may come from either
+session, so the next burst that belongs to a ring starts a new turn without
+the check of the one before. A write to a buffer of a job whose status block
+has gone out is allowed where those bytes also belong to a job still running.
+
+The ``rings_overlap_`` tests share each kind of buffer in turn and all four at
+once, the last with backpressure and slow write responses, and switch by layer
+on both rings so that the turns interleave. The ``rings_tokens_`` tests let
+ring 1 read ring 0's sequence and the reverse, rung after the writer's
+completion (``_after``, with a scoring reader in one of them) or after its
+first token write (``_during``). The writer's ring has a second job that
+interleaves with the reader.
+
 The table gives the test that reaches each rule under Two rings in the
 interface specification. The ``meet_pair_`` tests were added for the rules
 that no top-level test reached before.
@@ -626,7 +691,8 @@ Requests that meet                                                         Test
 =========================================================================  ==============================================================
 Doorbells of both rings back to back, or both jobs ready in one cycle      ``rings_doorbell_pair`` (zero descriptors, both orders), every
                                                                            ``pair_`` test (ring 0 first), ``cmd`` unit test (one cycle)
-A job ready while the other session is within a turn                       Turn check of every two-ring test, ``switch_doorbell_down_*``
+A job ready while the other session is within a turn                       Turn check of every two-ring test, ``switch_doorbell_down_*``,
+                                                                           ``rings_r1_first_*`` (ring 1 first)
 ``ABORT`` of a parked job, or of one checked and not started               ``pair_abort_parked_r0``, ``pair_abort_parked_r1``,
                                                                            ``pair_abort_waiting_r1``
 ``ABORT`` of the outgoing session before its save writes are answered      ``pair_abort_in_save``
@@ -635,11 +701,13 @@ A job ready while the other session is within a turn                       Turn 
 ``ABORT`` of both rings in back-to-back writes                             ``pair_abort_both``
 Fault while the other ring's descriptor read is open                       ``meet_pair_fault_desc_read``
 Fault while the other ring's status write is open                          ``meet_pair_fault_status_write``
-Both rings complete in one cycle                                           ``csr`` unit test only
+Both rings complete in one cycle                                           ``csr`` unit test only, no top-level case reaches it
 Error of one ring while the log holds the other's                          ``ring1_irq``
 ``LAYER_SWITCH`` written while a job of its ring runs                      ``meet_pair_layer_switch_write``, ``cmd`` unit test
-Buffers of the two sessions overlap                                        None
-A job reads bytes that a job of the other ring writes                      None
+Buffers of the two sessions overlap                                        ``rings_overlap_tokens``, ``_logits``, ``_kv``, ``_save``,
+                                                                           ``_all``
+A job reads bytes that a job of the other ring writes                      ``rings_tokens_*_after`` (results), ``rings_tokens_*_during``
+                                                                           (completion)
 =========================================================================  ==============================================================
 
 The two fault tests place the fault by bus timing, with 150 cycles of read
@@ -670,15 +738,13 @@ ring 1's write alone it failed the turn check.
 
 Some of these rules are checked only in part at the ports. The testbench does
 not check which session takes the first turn, and in the ``pair_`` tests
-ring 0's descriptor is read first anyway. Both rings complete on one edge only
-when the earlier of the two status write responses is an error and comes
-exactly two cycles before the other, because an error response ends its job
-two cycles later than OKAY. No generator option places the responses that
-way, and the two-ring host program checks only ``VALID`` of the log when both
-rings fail. The model refuses overlapping buffers, and the generator lets a
-job read only its own token buffer, so neither overlap nor a job that reads
-what the other ring wrote is placed. The two-session block of the list takes
-about 213 s of CPU, and the four ``meet_pair_`` tests add about 13 s.
+ring 0's descriptor is read first anyway. No top-level case completes both
+rings on one edge (Limits of the checks), and the two-ring host program checks
+only ``VALID`` of the log when both rings fail. The data of shared buffers and
+the results of the jobs that read them back are left free, as the interface
+specification leaves them. The two-session block of the list takes about
+213 s of CPU, the four ``meet_pair_`` tests add about 13 s and the 15
+``rings_`` tests about 115 s.
 
 Ring 1 registers
 ~~~~~~~~~~~~~~~~
@@ -1480,8 +1546,9 @@ gaps, read latency of 1 to 150 cycles with jitter, B delays, AW holds, random
 IDs), resets in mid-traffic (one test in twelve), moved buffers, junk bits and
 the ``stress`` profile are drawn per test.
 
-About one draw in four puts jobs on both rings instead. These draws come from a
-generator of their own, so the one-ring draws that remain keep the arguments
+About one draw in four puts jobs on both rings instead, a share that
+``SOAK_RINGS`` sets (``SOAK_RINGS=1`` draws two-ring tests only). These draws
+come from a generator of their own, so the one-ring draws that remain keep the arguments
 they had under the same seed. Each ring gets one or two jobs in any mode, ring
 1 runs ring 0's model or, in 40% of the draws, a model of its own with a shape
 drawn apart, and each ring's ``LAYER_SWITCH`` is drawn. Ring 1's doorbell comes
@@ -2172,11 +2239,14 @@ cleared on the completion edge. No test writes ``IRQ_ENABLE`` on the
 completion edge or ``ABORT`` between the take of a slot and its descriptor
 request. The model cannot give a job whose outputs overlap its inputs, and the
 testbench cannot write memory during a run, so a descriptor changed in mid-job
-or a token read back is not shown. Two jobs never share a K/V buffer.
+or a token read back is not shown. Two jobs of one ring never share a K/V
+buffer.
 ``meet_abort_at_end`` enables ``DONE`` rather than ``ERROR``, so the ``irq``
 rule of the abort check does not apply to it, and ``meet_chain`` runs without
-the checks that need ``results.txt``. No test runs a job whose buffers overlap
-another's, since the model's memory refuses overlapping regions.
+the checks that need ``results.txt``. Within one ring no test runs a job whose
+buffers overlap another's, since the model's memory refuses overlapping
+regions, and across the rings only the first jobs share buffers
+(``rings_overlap_``).
 
 Counter checks
 ~~~~~~~~~~~~~~
@@ -2187,12 +2257,30 @@ are only checked against ranges. The 80 sweeps of ``abort_flush``,
 ``abort_fetch`` and ``abort_att_spill`` and the two ``meet_abort`` tests do
 not check ``BUSY`` and the counters to the cycle. A failed status write on a
 job that otherwise ends OK is tested only on job 0 of two, never on the last
-job of a ring or on a faulting job with the counters checked. Of the failed
-jobs, only a BAD_DESCRIPTOR job has its ``CNT_BUSY`` checked
+job of a ring or on a faulting job with the counters checked. In one ring,
+only a BAD_DESCRIPTOR job among the failed jobs has its ``CNT_BUSY`` checked
 (``counter_bad_descriptor``, which adds nothing), and the model gives no
-``CNT_BUSY`` bound for a job ending with BAD_TOKEN, BAD_TRIT or a bus error. ``score_p65535``
-reaches neither the last window nor a row index above 7, because scoring all
-65,534 rows would take millions of cycles.
+``CNT_BUSY`` bound for a job ending with BAD_TOKEN, BAD_TRIT or a bus error.
+With two rings such a job is held to at most the invocations it started (Two
+sessions). ``score_p65535`` reaches neither the last window nor a row index
+above 7, because scoring all 65,534 rows would take millions of cycles.
+
+With two rings the interface specification fixes ``CNT_BUSY`` of every job
+that ends OK or with BAD_DESCRIPTOR, and the byte counters as 16 bytes per
+beat taken at the ports, which the testbench compares with its memory. It
+leaves the following open, so the two-ring tests check them only as stated:
+
+- ``CNT_CYCLES``, because the cycle figures of the Counters section hold for
+  ring 0 while ring 1 is idle, and nothing gives the last ``BUSY`` cycle of a
+  job while the other ring runs (not checked)
+- ``CNT_BITLINEAR``, which lies between ``CNT_BUSY`` and ``CNT_CYCLES`` (range)
+- ``CNT_BUSY`` of a job that ends ABORTED or with a fault, at most the
+  invocations it started (range)
+- ``CNT_BUSY`` of a job whose tokens, K/V records or saved rows the other ring
+  may change, since different data can end it on EOS at any step (range)
+- the bytes a two-ring job reads and writes, because table reloads, saves and
+  restores depend on where the switches fall (counters against the beats
+  taken, with a maximum only in the ring 1 register cases)
 
 Spill proof and ``sn_cmd``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2236,7 +2324,9 @@ specification fixes reuse, the write-once rule and what a BAD_TOKEN or
 BAD_TRIT job may leave, but not which rows a step spills, so an engine that
 met it with other spills would fail these checks. An engine that dropped every
 queued spill at BAD_TRIT would still pass. The write-once rule is kept by
-address and would misfire if two jobs shared a K/V buffer, which no test does.
+address and would misfire if two jobs shared a K/V buffer, so the lines of the
+buffer that ``rings_overlap_kv`` and ``rings_overlap_all`` share are not
+checked at all.
 The padding after the maxima is never checked. No test checks that a K/V write
 never overlaps a read still in flight, because the specification gives no rule
 for it.
@@ -2289,7 +2379,13 @@ Both rings completing in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Completions of both rings on the same edge, where both heads advance and the
-log takes ring 0's error, are reached only in the ``csr`` unit test.
+log takes ring 0's error, are reached only in the ``csr`` unit test. No
+top-level case can reach them, because the engine issues a ring's status
+write only once the other ring's status write has had its response, six
+cycles or more before, while an error response delays a completion by only
+two cycles more than OKAY (``+log_writes`` runs of two zero descriptors at
+every doorbell spacing up to 7 cycles, and of a zero descriptor timed against
+the status write of a real job).
 
 ABORT of both rings
 ~~~~~~~~~~~~~~~~~~~
@@ -2308,8 +2404,13 @@ its boundary only at the next burst to that session's own buffers, because it
 cannot place the weight and table reads. A job counts as waiting only once 200
 cycles have passed since the last beat of its descriptor read, so the ports
 check nothing for a job that becomes ready closer to a boundary, where the
-interface specification leaves the choice free. ``a_turns_alternate`` checks
-the decision at every boundary inside ``sn_cmd``.
+interface specification leaves the choice free. With shared buffers a burst
+that touches buffers of both rings belongs to neither session, so a turn of
+which no burst can be placed is not seen, and after such a burst the next turn
+starts without the check of the one before (Two sessions). The
+``rings_overlap_`` and ``rings_tokens_`` tests therefore check fewer
+boundaries than the other two-ring tests. ``a_turns_alternate`` checks the
+decision at every boundary inside ``sn_cmd``.
 
 Session properties of ``sn_cmd``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
