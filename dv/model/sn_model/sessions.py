@@ -1,8 +1,8 @@
 # Cases with two rings: placement, faults, aborts and the host program
 
-import numpy as np
-
 import os
+
+import numpy as np
 
 from .case import (AXI_CODES, CTRL_ABORT, CTRL_ENABLE, CTRL_LAYER_SWITCH, ERR_RING,
                    ERR_RING1, ERR_VALID, ID_VALUE, IRQ_DONE, IRQ_ERROR, LINE, LOGIT_FILL,
