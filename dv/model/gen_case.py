@@ -250,6 +250,7 @@ def make_parser():
                        help="place a sequence block and point byte 44 at it in unbatched jobs too")
     batch.add_argument("--axi-error-seq", type=int, choices=(0, 1), default=0,
                        help="sequence of batched job 0 whose traffic takes --axi-error")
+    add_sharing_options(session)
     return parser
 
 
@@ -270,6 +271,28 @@ def sequence_specs(args, modes, count, first_index):
             bad_tokens=parse_pairs(args.seq1_bad_token, int, index),
             overrides=parse_pairs(args.seq1_override, job=index), offset=args.seq1_offset))
     return specs
+
+
+
+def add_sharing_options(group):
+    group.add_argument("--overlap", type=parse_overlap, default=(),
+                       help="buffers of ring 1's first job laid over those of ring 0's first job: "
+                            "tokens, logits, kv or save, comma separated. The data there is left "
+                            "free, and so are the results of jobs that read it back")
+    group.add_argument("--reader-ring", type=int, choices=(0, 1),
+                       help="the first job of this ring takes as its prompt the whole sequence "
+                            "of the other ring's first job, in that job's token buffer")
+    group.add_argument("--reader-after", action="store_true",
+                       help="ring the reader's doorbell once the writer's head has moved on, so "
+                            "its results are checked. Otherwise only its completion is")
+
+
+def parse_overlap(text):
+    kinds = tuple(kind for kind in text.split(",") if kind)
+    for kind in kinds:
+        if kind not in ("tokens", "logits", "kv", "save"):
+            raise argparse.ArgumentTypeError(f"unknown overlap {kind}")
+    return kinds
 
 
 def main():
@@ -332,7 +355,8 @@ def main():
         reserved0=args.reserved0, ring1_doorbell=args.ring1_doorbell,
         ring1_doorbell_on=args.ring1_doorbell_on, fault_ring=args.axi_error_ring,
         axi_error_skip=args.axi_error_skip, abort_ring=args.abort_ring,
-        layer_switch_write=args.layer_switch_write, axi_error_seq=args.axi_error_seq)
+        layer_switch_write=args.layer_switch_write, axi_error_seq=args.axi_error_seq,
+        overlap=args.overlap, reader_ring=args.reader_ring, reader_after=args.reader_after)
 
     out = args.out or os.path.join("build", "cases", args.name)
     start = time.time()

@@ -432,6 +432,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--out", help="test list to write, standard output by default")
+    parser.add_argument("--rings-share", type=float, default=RINGS_SHARE,
+                        help=f"share of tests with jobs on both rings, {RINGS_SHARE} by default")
     args = parser.parse_args()
 
     # The two-ring and batched draws come from generators of their own, so
@@ -444,7 +446,7 @@ def main():
         name = f"soak_s{args.seed}_{index:03d}"
         line = draw_test(rng, name)
         batched = batch_rng.random() < BATCH_SHARE
-        if rings_rng.random() < RINGS_SHARE:
+        if rings_rng.random() < args.rings_share:
             line = draw_two_rings(rings_rng, name)
         elif batched:
             line = draw_batched(batch_rng, name)
