@@ -1304,7 +1304,7 @@ or reset is not taken as a hold), with the inputs of
 makes the result the initial state once the phase is checked not open and no
 abort open. The Yosys log reports the assumptions on open inputs as failed
 during that simulation, because x does not meet them. Bit 0 of the head result
-is held at 1, since an EOS token would turn the job state x, and the eight
+is held at 1, since an EOS token would turn the job state x, and the nine
 registers that hold the token are then freed. ``make formal-start``
 (``dv/formal/abort_start_tokens.py``) simulates the fill start 13 times, each
 with one token bit held to a value that EOS does not have, and fails when two

@@ -68,8 +68,8 @@ start91: sim -clock clk -n 91 -w
 start91: select -assert-count 1 w:cycle a:init=8'd91 %i
 start: select -assert-count 1 w:u_h.phase_seen a:init=1'0 %i
 start: select -assert-count 1 w:u_h.abort_open a:init=1'0 %i
-start: select -set token w:u_h.u_cmd.g_ses?0?.u_job.token w:u_h.u_cmd.g_ses?0?.u_job.u_window.mem?1? w:u_h.u_cmd.g_ses?0?.u_job.u_window.rdata w:u_h.u_cmd.u_layer.token w:u_h.u_cmd.u_layer.head_token w:u_h.u_dma.u_wr.u_data_ram.mem?0? w:u_h.u_dma.u_wr.u_data_ram.rdata w:u_h.u_dma.u_wr.u_wout.mem?0?
-start: select -assert-count 8 @token
+start: select -set token w:u_h.u_cmd.g_ses?0?.u_job.token w:u_h.u_cmd.g_ses?0?.u_job.u_window.mem?1? w:u_h.u_cmd.g_ses?0?.u_job.u_window.rdata w:u_h.u_cmd.u_layer.token w:u_h.u_cmd.u_layer.head_token w:u_h.u_cmd.u_layer.head_token1 w:u_h.u_dma.u_wr.u_data_ram.mem?0? w:u_h.u_dma.u_wr.u_data_ram.rdata w:u_h.u_dma.u_wr.u_wout.mem?0?
+start: select -assert-count 9 @token
 start: setattr -unset init @token
 
 # sby runs only opt -fast on the smt2 model, so the covers get a full opt and
