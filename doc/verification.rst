@@ -1961,27 +1961,33 @@ rnd_quant    Quantize stage of rnd, 2 of 8 lanes           15,506  +146.4    +28
 tmx          1 of 64 tile rows                             27,101  +134.2    +49.8    +626.2    +13.7    0    37 min        9.6 GB
 ===========  ============================================  ======  ========  =======  ========  =======  ===  ============  ============
 
-On the two-session RTL csr and cmd have been laid out again, and their rows in
-the table above are those of release 1.0.
+Later layouts are in the table below. csr and cmd ran on the two-session
+RTL, and their cmd row is not that of the batched RTL. tmx and wld ran on the
+two-session RTL: wld's batched RTL differs from it only in a constant source
+tag, while tmx has since gained the two-range tags of batched blocks, which
+have no layout. spm ran on the batched RTL of this tree.
 
 =====  ==========================  ======  ========  =======  ========  =======  ===  ============  ============
 Unit   Size laid out               Cells   WC setup  WC hold  BC setup  BC hold  DRC  Wall time     Peak memory
 =====  ==========================  ======  ========  =======  ========  =======  ===  ============  ============
 csr    Cut build                   3,353   +95.9     +23.8    +284.6    +22.2    0    13 min        1.9 GB
 cmd    Cut build                   28,340  +158.4    +31.8    +631.5    +43.8    0    See below     9.8 GB
+tmx    1 of 64 tile rows           29,083  +86.8     +99.7    +596.0    +20.2    0    1 h 33 min    11.3 GB
+wld    2 of 8 slots, 1 of 4 banks  23,066  +217.0    +68.2    +661.8    +16.0    0    1 h 11 min    9.3 GB
+spm    C 16, 1 of 8 vector lanes   32,010  +70.7     +70.3    +548.3    +21.2    0    1 h 47 min    12.6 GB
 =====  ==========================  ======  ========  =======  ========  =======  ===  ============  ============
 
-csr ran on two route threads. The first cmd run, at 26,852 cells after
+csr ran on two route threads, tmx and wld on four and spm on three. tmx ran
+alone, and wld and spm ran side by side with each other and with simulation
+builds. The first cmd run, at 26,852 cells after
 synthesis (16,107 after routing in release 1.0), reached the second iteration
 of detailed route at 40% after 2 hours 4 minutes, with 5,118 violations left,
 and was then killed for memory at a peak of 9.5 GB while the full synthesis ran
-beside it. We had marked the layout runs to be taken first on a shortage, so
-that the synthesis survived. The second run took up the first one's global
-route and ran detailed route alone in 35 minutes on five threads. The spm run
-was stopped in placement so that the CI run had the memory, and a tmx run
-started after CI was stopped in its first iteration of detailed route when the
-time ran out. spm, dma, wld and tmx, whose RTL also changed, have no layout result on this RTL, and their rows
-above are those of release 1.0.
+beside it. The second run took up the first one's global route and ran
+detailed route alone in 35 minutes on five threads. ``make pnr-ports`` and
+``make pnr-xcheck`` of tmx passed on its laid-out RTL. dma has no layout on
+its two-session or batched RTL, and its row above is that of release 1.0, as
+are the rows of head, att and rope, whose RTL also changed for batched jobs.
 
 The att time runs from global route and the head_sample time from clock tree
 synthesis, where a stopped run was resumed, and spm_kv ran on four cores. Cells
