@@ -432,6 +432,7 @@ Two sessions                ``pair_*`` (mixed modes, faults, aborts and a reset)
                             ``rings_overlap_*`` (shared buffers), ``rings_tokens_*`` (reads of the other ring's
                             tokens)
 Ring 1 registers            ``ring1_*``, ``rings_doorbell_pair*``, ``tb_stub_rings``
+Batched jobs                ``batch_*`` (Batched jobs)
 ==========================  ================================================================================================================
 
 Faults with the cache
@@ -768,6 +769,71 @@ mid-job on ring 1, with a ring 1 read in the first cycle after each reset. Its
 three other forms reset again with ``+reset_at`` or ``+reset_at_write``, the
 last with ring 0's second status write on the bus. ``tb_stub_rings`` checks the
 testbench itself against the stub engine with one slot on each ring.
+
+Batched jobs
+~~~~~~~~~~~~
+
+A batched case comes from the same generator with ``--mode batch-greedy`` or
+``--mode batch-sampled``. Sequence 0 takes the usual options and sequence 1
+the ``--seq1-`` ones (prompt, length, N, seed, random words,
+``--seq1-same-prompt``, bad tokens and block overrides), and the case places
+the sequence block beside the descriptor. ``--seq1-offset`` misaligns
+``SEQ1``, ``--seq1-block`` places a block beside an unbatched job, which must
+never read it, and ``--axi-error-seq`` and ``--abort-on s1.EVENT`` put an
+error or an abort on sequence 1's own traffic. The model
+(``sn_model/batch.py``) runs each sequence as a job of mode 0 or 1 alone and
+joins the two into one status block with both ``GENERATED`` halves and the
+source bits, so each sequence's logits, tokens and K/V records are compared
+with its own buffers. ``make model-test`` passed 194 tests with it, and every
+earlier case came out byte for byte the same from the new generator.
+
+The testbench checks each ``GENERATED`` half against the token writes of its
+sequence, fails a batched job that ends with a fault while a read burst is
+still open at its status write, and takes a step of a batched job as ending
+at sequence 0's token write only once sequence 1 has stopped, for the turn
+check of two rings. ``+min_rd_bytes`` shows that a failed check of a batched
+descriptor still read its block. Batched jobs have no cycle model, so their
+tests use ``+busy_check``. ``CNT_BUSY`` is exact for jobs that end OK and a
+range for jobs cut short by a fault, and ``CNT_BITLINEAR`` is a range.
+
+The 103 ``batch_`` tests of ``dv/tests/top_tests.txt`` cover blocks of two
+slot ranges at C = 16, 64 and 128, EOS of either sequence early and in the
+first step, windows sliding at different steps so that a cached decode runs
+beside a prefill, P > C with odd window starts, C = 2, identical prompts,
+``KV_EN`` clear, the sampled words of the acceptance list in each sequence,
+the descriptor checks of a batched job (C at half the capacity and one step
+above, sequence 1's P and N at their limits and one past, misaligned
+``SEQ1`` and block addresses, modes 5 and 255, SLVERR and DECERR on the block
+read), faults under traffic with their source bits (code 3, SLVERR and DECERR
+on each sequence's tokens, logits, K/V records, random words and E8 rows and
+on weights, tables, norm weights and the head's stream, BAD_TOKEN in each
+prompt), ABORT in every phase, batched jobs beside a single-sequence job and
+on both rings, and reset in mid-job with an access in the first cycle after
+it. ``make soak`` draws a fifth of its one-ring tests as batched jobs, and 33
+batched draws of seeds 1 to 3 passed.
+
+The unit testbenches of ``sn_head`` and ``sn_head_sample`` run two-row
+operations (greedy and sampled pairs, equal rows, the words 0 and 2^32-1,
+ties, flushes during a pair and rows of sequence 1 alone), those of ``sn_att``,
+``sn_rope`` and the matmul path run rows of sequence 1 at slot bases of C with
+junk in sequence 0's slots and two-range blocks with splits of 1 and
+``count - 1``, and those of ``sn_spm`` and ``sn_dma`` run spills and fills of
+sequence 1 and source tags with errors on tagged bursts. ``make unit
+UNIT=cmd`` runs batched jobs against an operation list built from the
+interface specification.
+
+The checkers ``sn_cmd_seq_chk``, ``sn_att_chk``, ``sn_spm_spill_chk``,
+``sn_tmx_chk`` and ``sn_head_chk`` assert that no operation of one sequence
+names the other sequence's rows or bank slots, that a dropped sequence issues
+nothing more, that the two head rows take every E8 beat in the same cycle and
+that a two-row head makes one pass over the embedding. These properties have
+no formal task yet.
+
+The model fixes some outcomes that the interface specification leaves open:
+when sequence 1's token write fails, sequence 0's token of that step counts,
+because it was written first, when sequence 0's random word read fails,
+sequence 1 writes no token, and an E8 row is read in one burst from its first
+line, which the DETAIL of an embed error depends on.
 
 Requests that meet
 ------------------
