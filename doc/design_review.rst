@@ -453,7 +453,9 @@ its findings.
      - low
      - No change. The 1.0 rule P + N at most 65,535 applies to each
        sequence, so each count fits its half.
-     - Descriptor checks of sequence 1's P and N at the limit and one past
+     - ``batch_seq1_pn_max`` (P + N = 65,535 passes) and ``batch_bad_seq1_pn``
+       (one past fails), with ``batch_seq1_p1``, ``batch_seq1_n1``,
+       ``batch_bad_seq1_p0`` and ``batch_bad_seq1_n0``
    * - 32
      - A batched job gets DECERR on a gate and up panel, an E8 beat, a norm
        weight or a table read. That traffic serves both sequences, so "the
@@ -463,8 +465,10 @@ its findings.
      - The status code carries a source in bits 9:8: sequence 0, sequence 1
        or shared traffic. Every bus request carries its source through
        ``sn_dma``.
-     - Bus errors on each sequence's own traffic and on shared traffic in a
-       batched job
+     - ``batch_slverr_*`` and ``batch_decerr_*`` on each sequence's tokens,
+       logits, K/V records, random words and E8 rows (source 1 or 2) and on
+       weights, tables, norm weights and the head's stream (source 0), each
+       checking the status code's source bits
    * - 33
      - Scoring at the maximum shape with C = 256. The head streams the
        embedding once per scored row, about 80% of a later window's time, so
@@ -474,5 +478,6 @@ its findings.
      - The reason is corrected: scoring has no throughput target, and its
        windows already give each weight tile many rows. No batched scoring
        mode is added.
-     - None needed. The descriptor check rejects modes above 4, and scoring
-       runs unbatched in mode 2
+     - None needed. ``batch_bad_mode5`` and ``batch_bad_mode255`` fail the
+       check, and ``batch_unbatched_score`` runs scoring unbatched with a
+       sequence block that is never read
