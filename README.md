@@ -8,10 +8,11 @@ ring over APB4, and the engine reads weights and tokens and writes logits,
 tokens and completions over a 128-bit AXI4 master. Everything runs on one
 clock, targeted at 450 MHz on ASAP7.
 
-This is release 1.1, which adds two interleaved sessions to release 1.0. The
-figures below were measured on this tree. Where a sign-off run has not been
-made again on the RTL that the sessions changed, it has no figure here and is
-listed under Known issues.
+This tree adds batched jobs, two sequences on one weight stream, to release
+1.1 with its two interleaved sessions. Each figure below names the run that
+measured it and the RTL it ran on. The sign-off runs of batched jobs
+(performance, synthesis, acceptance, most layouts and the netlist tests) have
+not been made yet and are listed under Known issues.
 
 ```
               APB4                                      AXI4 master
@@ -46,6 +47,12 @@ listed under Known issues.
   restores the live activation rows and reloads the tables only when the two
   jobs use different models. Each job's results equal those of the job run
   alone, and a host that leaves ring 1 idle sees release 1.0.
+- Batched greedy and sampled generation (modes 3 and 4): two sequences of
+  one model in one job, each with its own prompt, count, window, cache and
+  buffers, run in lockstep through every layer so that each weight tile and
+  each embedding beat serves both. A sequence that ends drops out and the
+  other goes on. Each sequence's logits and tokens equal those of its own job
+  run alone, and the status names the sequence a fault came from.
 - Any shape inside the limits of `doc/interface.rst`, including the reference
   shape (L=5, D=128, F=336, H=4, V=192).
 - Cached decode. K/V records spill to memory and are filled back, so a new
@@ -111,7 +118,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Mutants | every row killed or proved equivalent, at most two waived | 36 killed, 1 equivalent, 2 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 31.9 minutes, 198.6 CPU minutes, beside a gate-level test and a layout | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth` |
-| Unit layout at WC and BC | no DRC, no negative slack | csr and cmd pass on this tree, and 12 pieces whose RTL did not change pass on release 1.0 | `make pnr` |
+| Unit layout at WC and BC | no DRC, no negative slack | spm passes on this tree's RTL, csr, cmd, tmx and wld on the two-session RTL, and 11 pieces on release 1.0 (Place and route) | `make pnr` |
 
 The single-session decode figures are the difference between a job of one
 step and one of two with the same cached prefill, so they hold the second
@@ -125,17 +132,22 @@ prompt prefills cancel (doc/verification.rst, Performance and acceptance).
 `make pnr` lays each unit out alone on ASAP7 at 2,220 ps, a unit past about
 20,000 cells at the reduced size that `syn/pnr/config.mk` gives it, and six
 blocks apart from their parents. Slack is in ps after detailed route, and
-every net is routed with a tap in every row. csr and cmd were laid out on this
-tree. The other rows ran on release 1.0, whose RTL of those pieces is the same
-as in this tree apart from the shared package and interfaces, which gained
-constants and signals that those pieces do not use. dma, spm, wld and tmx
-changed for the two sessions and have no layout on their new RTL yet (Known
-issues).
+every net is routed with a tap in every row. spm was laid out on the RTL of
+this tree. csr, cmd, tmx and wld were laid out on the two-session RTL. wld has
+changed since only in a constant source tag, while cmd and tmx have gained
+batched jobs. The other rows ran on release 1.0. Of those pieces, head, its
+split pieces, att and rope have since changed for batched jobs, and the others
+differ only in the shared package and interfaces, which gained constants and
+signals that those pieces do not use. dma has no layout on its two-session or
+batched RTL, and its release 1.0 row is gone (Known issues).
 
 | Unit | Size laid out | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | csr | cut build | 3,353 | +95.9 | +23.8 | +284.6 | +22.2 | 0 | `make pnr UNIT=csr` |
 | cmd | cut build (C 32, H 4, F 336, P_ROPE 32) | 28,340 | +158.4 | +31.8 | +631.5 | +43.8 | 0 | `make pnr UNIT=cmd` |
+| tmx | 1 of 64 tile rows | 29,083 | +86.8 | +99.7 | +596.0 | +20.2 | 0 | `make pnr UNIT=tmx` |
+| wld | 2 of 8 slots, 1 of 4 banks | 23,066 | +217.0 | +68.2 | +661.8 | +16.0 | 0 | `make pnr UNIT=wld` |
+| spm | C 16, 1 of 8 vector lanes, no K/V bank | 32,010 | +70.7 | +70.3 | +548.3 | +21.2 | 0 | `make pnr UNIT=spm` |
 | nrm_scale | the RMS scale of nrm, whole | 14,043 | +399.4 | +39.0 | +959.4 | +23.4 | 0 | `make pnr UNIT=nrm_scale` |
 | rnd_vdiv | the vector divider of rnd, 1 of 8 lanes | 13,171 | +241.3 | +24.0 | +709.5 | +25.5 | 0 | `make pnr UNIT=rnd_vdiv` |
 | att | one head of four lanes, 20% utilization | 30,914 | +115.7 | +58.8 | +442.9 | +6.5 | 0 | `make pnr UNIT=att` |
@@ -158,21 +170,27 @@ issues).
 | Clock after layout | The full build meets 450 MHz after synthesis, and after layout each unit is timed alone at its layout size, with no layout of the whole engine (doc/verification.rst, Limits of the checks) |
 | Layout sizes are not the product in every path | Tree nodes and wide selects fed only by removed lanes fold away, and split units lose the paths across the cut (doc/verification.rst, Limits of the checks) |
 | Cut build synthesis | `make synth SYN_BUILD=cut` has not been run on this RTL, so the cut build has no synthesis figures |
-| Layout of the changed units | dma, spm, wld and tmx have no layout on their two-session RTL. The spm run was stopped in placement to leave memory to CI, a late tmx run was stopped in its first iteration of detailed route for lack of time, dma and wld were not started, and `make pnr-ports` and `make pnr-xcheck` were not run again for dma, wld and tmx (doc/verification.rst, Layout results) |
-| Two-session proofs | The turn rules are proved on the scheduler alone, while the parked context on the whole of `sn_cmd` and the parked abort are bounded checks with answer times fixed by their harnesses, and `a_switch_ops_only` and `a_swap_empty` have no formal task (doc/verification.rst, Limits of the checks) |
+| Layout of the changed units | dma has no layout on its two-session or batched RTL, and cmd, tmx, head with its split pieces, att and rope have none on their batched RTL. `make pnr-ports` and `make pnr-xcheck` were run again for tmx only, on its two-session RTL (doc/verification.rst, Layout results) |
+| Two-session proofs | The turn rules are proved on the scheduler alone, while the parked context on the whole of `sn_cmd` and the parked abort are bounded checks with answer times fixed by their harnesses. `a_switch_ops_only` rests on an induction on `sn_cmd` with a fixed one-layer shape and modelled units, and no bounded run with free inputs reaches a switch there (doc/verification.rst, Limits of the checks) |
 | Prefill switch margin | The switch at a layer start of a T=256 prefill meets its limit by 144 cycles only with the 204 cycles that the serial comparison job spends on ring 1's descriptor, and would miss by about 60 without them. The restore waits for each 64-row block before reading the next (doc/verification.rst, Limits of the checks) |
 | Abort tests in one-cycle switch steps | The `switch_abort_` tests reach their switch states only at the default timing, so a change of timing can move an abort out of its state, which the coverage report then shows as a missed cover point (doc/verification.rst, Coverage) |
 | Gate test with one ring | The gate-level test runs jobs on ring 0 only, so the second ring of the cmd netlist only idles (doc/verification.rst, Synthesized units in the top-level test) |
 | Equivalence of mutants with a reset-value change | eqy passed a partition of the waived row 39 whose flops differ for one cycle after reset, which a plain Yosys `sat` run shows apart, so eqy proofs stand here only for combinational changes such as row 28 (doc/verification.rst, Mutants) |
 | Cycle checks with two rings | The testbench's cycle-exact model follows ring 0 alone, so the two-ring tests check the counters with `+busy_check` only (doc/verification.rst, Limits of the checks) |
-| Both rings completing in one cycle | Reached only in the csr unit test, because two APB writes cannot line up the two completions at the top level (doc/verification.rst, Limits of the checks) |
-| Soak of two sessions | 91 two-ring soak draws have run, with no long soak of the two-session RTL (doc/verification.rst, Soak) |
+| Both rings completing in one cycle | Reached only in the csr unit test, because on this engine a second status write goes out at least 6 cycles after the first one's response (doc/verification.rst, Limits of the checks) |
+| Soak of two sessions | 300 two-ring draws passed (seeds 51 and 52) before batching was merged, and none since. The draws use no shared buffers (doc/verification.rst, Soak) |
 | CI time | A clean `.ci/run` of this tree took 198.6 CPU minutes against the target of 160, with the formal stage at 76 CPU minutes, and 31.9 minutes of wall time against 30. The changes that saved CPU (unit builds at `-O0`, a preloaded case generator, a leaner cover model) did not make up for the new tests, proofs and mutant rows, and the run shared the machine with other jobs (doc/verification.rst, Continuous integration) |
 | RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is our reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so these jobs of `make accept` are cut short (doc/verification.rst, Limits of the checks) |
 | Abort proof windows | The abort proofs are bounded and small, and aborts outside their windows rest on `sn_cmd_abort_chk` in simulation (doc/verification.rst, Limits of the checks) |
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items in functions evaluated from continuous assignments, so a few count as missed (doc/verification.rst, Coverage) |
-| Requests that meet | Some meeting points of the interface specification have no test, among them two sessions with overlapping buffers, a job reading what the other ring wrote, both rings completing on one edge at the ports and ring 1 rung first (doc/verification.rst, Limits of the checks and Two sessions) |
+| Requests that meet | Batched jobs with overlapping buffers of their two sequences, a sequence block that overlaps the ring and ABORT on a batched job's token writes have no test, and the faults and aborts of batched jobs run on one ring only (doc/verification.rst, Batched jobs) |
+| Sign-off of batched jobs | `make perf` (batched decode, one weight stream, batched prefill, switch with batched sessions), `make synth`, `make accept` with batched jobs and `make gate-test` of cmd and head have not been run on this RTL. The release 1.1 rows of Measured results for `make perf`, `make accept` and `make synth` were measured on the two-session RTL. Modes 0 to 2 keep their cycle counts in the top-level tests that check them to the cycle |
+| Proofs, mutants and cover points of batched jobs | Slot isolation, the two head rows in step and a dropped sequence are checked by concurrent assertions in simulation only, with no formal task or planted bug. No mutant row has been drawn over the batched RTL, and the cover points of batched jobs are not in the test plan's list |
+| Cycle checks of batched jobs | Batched jobs have no cycle model. Their tests check CNT_BUSY exactly only when every job ends OK, and CNT_BITLINEAR as a range (doc/verification.rst, Batched jobs) |
+| Model rules of batched jobs | The model fixes which sequence's token counts when a write or random word read of one sequence fails, and the burst of an E8 row read, where the interface specification leaves them open (doc/verification.rst, Batched jobs) |
+| Head area | The second set of MAC lanes, argmax, top-40 list and logit queue nearly double sn_head and grow its sampler by about 60% in a generic synthesis, and the head_sample layout build keeps 8 of the 40 entries of the second list |
+| Size of the layer sequencer | `sn_cmd_layer.sv` has grown to about 800 lines with the batched runs, past the project's split guide of about 600 lines of logic |
 | Counter checks | High counter words are only read at zero, and some abort tests do not check the counters to the cycle (doc/verification.rst, Limits of the checks) |
 | Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Limits of the checks) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
