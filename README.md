@@ -101,14 +101,14 @@ their logs in `build/ci`, and fails when any stage fails.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Logits, tokens and status equal to the model | every one | 483 of 483 top-level tests, 55 of them with jobs on both rings | `make test COVERAGE=1` |
-| Acceptance at four shapes up to the maximum, and a pair of sessions | every logit and token | 21 of 21 tests, one of them with jobs on both rings | `make accept` |
-| Array busy in BitLinear cycles, prefill at T=256, maximum shape, ring 1 idle | at least 70% | 95.9% | `make perf` |
-| Cached decode token over its bytes at 16 per cycle, maximum shape, window 256, ring 1 idle | at most 1.25 | 1.09 | `make perf` |
-| The same at a window of 9 | at most 1.25 | 1.07 | `make perf` |
-| Switch between two cached-decode sessions of one model, maximum shape | at most 1,000 cycles per switch | 370 cycles with layer switching, 41 without | `make perf` |
-| One switch at a layer start of a T=256 prefill | save and restore bytes/16 plus 1,000 cycles (41,960) | 41,816 cycles | `make perf` |
-| A pair of cached-decode tokens, one per session, over their bytes at 16 per cycle | at most 1.25 | 1.07 | `make perf` |
-| Array busy in BitLinear cycles, two T=256 prefills interleaved | at least 70% | 95.9% | `make perf` |
+| Acceptance at four shapes up to the maximum, and a pair of sessions | every logit and token | 21 of 21 tests, one of them with jobs on both rings | `make accept`, two-session RTL |
+| Array busy in BitLinear cycles, prefill at T=256, maximum shape, ring 1 idle | at least 70% | 95.9% | `make perf`, two-session RTL |
+| Cached decode token over its bytes at 16 per cycle, maximum shape, window 256, ring 1 idle | at most 1.25 | 1.09 | `make perf`, two-session RTL |
+| The same at a window of 9 | at most 1.25 | 1.07 | `make perf`, two-session RTL |
+| Switch between two cached-decode sessions of one model, maximum shape | at most 1,000 cycles per switch | 370 cycles with layer switching, 41 without | `make perf`, two-session RTL |
+| One switch at a layer start of a T=256 prefill | save and restore bytes/16 plus 1,000 cycles (41,960) | 41,816 cycles | `make perf`, two-session RTL |
+| A pair of cached-decode tokens, one per session, over their bytes at 16 per cycle | at most 1.25 | 1.07 | `make perf`, two-session RTL |
+| Array busy in BitLinear cycles, two T=256 prefills interleaved | at least 70% | 95.9% | `make perf`, two-session RTL |
 | Abort to idle with the status written | at most 2,000 cycles | 536 cycles, worst of 209 measured aborts (178 for a ring 1 job) | `make test COVERAGE=1` |
 | Read stream, 150-cycle latency, no backpressure | 16 bytes per cycle | 0.998 beats per cycle | `make unit UNIT=dma` |
 | Attention of one row at position 255, H=16 | about 2,200 cycles | 2,236 cycles | `make unit UNIT=att` |
@@ -117,7 +117,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 51 of 51 tasks, 31 of 31 bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 36 killed, 1 equivalent, 2 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 31.9 minutes, 198.6 CPU minutes, beside a gate-level test and a layout | `.ci/run` |
-| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth` |
+| Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth`, two-session RTL |
 | Unit layout at WC and BC | no DRC, no negative slack | spm passes on this tree's RTL, csr, cmd, tmx and wld on the two-session RTL, and 11 pieces on release 1.0 (Place and route) | `make pnr` |
 
 The single-session decode figures are the difference between a job of one
