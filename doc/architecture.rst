@@ -546,8 +546,10 @@ weights, tables, norm weights, the head's E8 stream, save, restore and ring
 traffic. ``sn_dma`` keeps the source with each burst and returns it as
 ``err_src`` beside ``err`` and as ``resp_src`` beside each counted response.
 ``sn_cmd_fault`` records the source of the first fault, and the walker puts
-it into bits 9:8 of a batched job's status code. Token counts follow
-``resp_src``, one count per sequence.
+it into bits 9:8 of a batched job's status code. The job loop counts each
+sequence's tokens in the order it issued their writes, which with one write
+ID is the order of the responses, and ``sn_cmd_seq_chk`` checks that
+``resp_src`` agrees.
 
 Table loader
 ------------

@@ -186,11 +186,10 @@ batched RTL, and its release 1.0 row is gone (Known issues).
 | Coverage of case items in functions | Verilator 5.052 records no hits on case items in functions evaluated from continuous assignments, so a few count as missed (doc/verification.rst, Coverage) |
 | Requests that meet | Batched jobs with overlapping buffers of their two sequences, a sequence block that overlaps the ring and ABORT on a batched job's token writes have no test, and the faults and aborts of batched jobs run on one ring only (doc/verification.rst, Batched jobs) |
 | Sign-off of batched jobs | `make perf` (batched decode, one weight stream, batched prefill, switch with batched sessions), `make synth`, `make accept` with batched jobs and `make gate-test` of cmd and head have not been run on this RTL. The release 1.1 rows of Measured results for `make perf`, `make accept` and `make synth` were measured on the two-session RTL. Modes 0 to 2 keep their cycle counts in the top-level tests that check them to the cycle |
-| Proofs, mutants and cover points of batched jobs | Slot isolation, the two head rows in step and a dropped sequence are checked by concurrent assertions in simulation only, with no formal task or planted bug. No mutant row has been drawn over the batched RTL, and the cover points of batched jobs are not in the test plan's list |
+| Proofs, mutants and cover points of batched jobs | Slot isolation, the two head rows in step and a dropped sequence are checked by concurrent assertions in simulation only, with no formal task or planted bug. The scheduler and sequencer proofs run jobs of one sequence, so a batched save and restore is checked in simulation only. No mutant row has been drawn over the batched RTL, and the cover points of batched jobs are not in the test plan's list |
 | Cycle checks of batched jobs | Batched jobs have no cycle model. Their tests check CNT_BUSY exactly only when every job ends OK, and CNT_BITLINEAR as a range (doc/verification.rst, Batched jobs) |
 | Model rules of batched jobs | The model fixes which sequence's token counts when a write or random word read of one sequence fails, and the burst of an E8 row read, where the interface specification leaves them open (doc/verification.rst, Batched jobs) |
 | Head area | The second set of MAC lanes, argmax, top-40 list and logit queue nearly double sn_head and grow its sampler by about 60% in a generic synthesis, and the head_sample layout build keeps 8 of the 40 entries of the second list |
-| Size of the layer sequencer | `sn_cmd_layer.sv` has grown to about 800 lines with the batched runs, past the project's split guide of about 600 lines of logic |
 | Counter checks | High counter words are only read at zero, and some abort tests do not check the counters to the cycle (doc/verification.rst, Limits of the checks) |
 | Spill proof and `sn_cmd` | Which operations write the F store and the K/V bank was read from the RTL, not proved (doc/verification.rst, Limits of the checks) |
 | Spill and F store at the ports | An F store write only a few cycles early after a spill cannot be seen at the ports and rests on the proof (doc/verification.rst, Limits of the checks) |
