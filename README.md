@@ -118,7 +118,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Mutants | every row killed or proved equivalent, at most two waived | 36 killed, 1 equivalent, 2 waived | `make mutants` |
 | Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 33.7 minutes, 227 CPU minutes, on an otherwise idle machine | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth`, two-session RTL |
-| Unit layout at WC and BC | no DRC, no negative slack | spm passes on this tree's RTL, csr, cmd, tmx and wld on the two-session RTL, and 11 pieces on release 1.0 (Place and route) | `make pnr` |
+| Unit layout at WC and BC | no DRC, no negative slack | spm passes on this tree's RTL, csr, cmd, tmx and wld on the two-session RTL, and 12 pieces on release 1.0 (Place and route) | `make pnr` |
 
 The single-session decode figures are the difference between a job of one
 step and one of two with the same cached prefill, so they hold the second
