@@ -198,6 +198,7 @@ Plusarg                          Effect
                                  the engine must not check them
 ``+reset_at=N``                  Reset engine and memory model in mid-traffic and run the whole program again,
                                  with an APB access in the first cycle after reset
+``+reset_cycles=N``              Length of that reset in cycles, 4 unless given (1 is the shortest legal reset)
 ``+first_access``, ``+pprot``    The access after the testbench's own resets, and the value driven on ``pprot``
 ``+log_reads``, ``+log_writes``  A trace of every AR or AW
 ``+min_reads_open=N``            Fail unless N read bursts are open at some point

@@ -252,6 +252,7 @@ module tb_top
   bit log_reads = 1'b0;
   longint unsigned reset_at = 0;
   longint unsigned reset_at_write = 0;
+  int unsigned reset_hold = RESET_CYCLES;
   longint unsigned max_cycles = 50_000_000;
   longint unsigned max_rd_bytes = 0;
   longint unsigned min_rd_bytes = 0;
@@ -3051,6 +3052,8 @@ module tb_top
     void'($value$plusargs("case=%s", case_dir));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_at_write=%d", reset_at_write));
+    void'($value$plusargs("reset_cycles=%d", reset_hold));
+    if (reset_hold == 0) fail("+reset_cycles must be at least 1");
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("max_rd_bytes=%d", max_rd_bytes));
     void'($value$plusargs("min_rd_bytes=%d", min_rd_bytes));
@@ -3106,7 +3109,7 @@ module tb_top
       end else begin
         reset_done = 1'b1;
         abort_program = 1'b0;
-        reset_engine(RESET_CYCLES);
+        reset_engine(int'(reset_hold));
         irq_waits = 0;
         ok = failure == "";
         if (ok) run_program(ok);
