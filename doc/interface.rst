@@ -44,7 +44,8 @@ All ports are synchronous to ``clk``. There is one clock domain and one reset.
    * - ``pstrb``
      - in
      - 4
-     - APB4 write strobes, must be all ones (partial writes are ignored with PSLVERR)
+     - APB4 write strobes, must be all ones (a write with a strobe clear is ignored with
+       PSLVERR, at every address)
    * - ``pprot``
      - in
      - 3
@@ -96,8 +97,8 @@ AXI4 behaviour
 Every burst is INCR with full 16-byte beats, at most 16 beats long, and never
 crosses a 4 KiB boundary. Read and write addresses are 16-byte aligned. One
 read ID and one write ID are used, so read data returns in request order. At
-most 16 read bursts are outstanding. The write data of a burst is issued only
-after its address has been issued. All strobes are set except on token writes,
+most 16 read bursts are outstanding. The first W beat of a burst comes in a
+cycle after its AW handshake. All strobes are set except on token writes,
 which set only the two bytes of each token. ``rid`` and ``bid`` are not checked.
 A response of SLVERR or DECERR on any beat or write response is a fault
 (see Faults below).
@@ -111,7 +112,7 @@ Register map
 
 Registers are 32 bits wide at 4-byte aligned addresses, and bits that no
 field below names read zero. Reads of unmapped addresses return zero with
-PSLVERR. Writes to read-only registers and to
+PSLVERR. Writes with all strobes set to read-only registers and to
 unmapped addresses are ignored without error. A completion with code OK whose
 status write failed sets both ``DONE`` and ``ERROR``.
 
@@ -324,8 +325,11 @@ the counters while the ring runs must write bit 0 as 1.
 ``CNT_CYCLES`` counts the cycles in which a read of ``STATUS`` or
 ``STATUS1`` would return ``BUSY`` at 1, a cycle in which both would count
 once. The other counters count engine events, whichever session causes them.
-While ring 1 stays idle every counter therefore keeps its 1.0 meaning, and the
-cycle figures below hold for ring 0 while ring 1 is idle. When ``ENABLE`` is 1 and ``BUSY`` is 0, a doorbell written in
+While ring 1 stays idle every counter therefore keeps its 1.0 meaning. Of the
+cycle figures below, ``BUSY`` from t + 2, the last ``BUSY`` cycle and the two
+idle cycles between jobs hold for each ring at any time, and the descriptor
+read in cycle t + 5 holds for ring 0 while ring 1 is idle. When ``ENABLE`` is
+1 and ``BUSY`` is 0, a doorbell written in
 access cycle t gives ``BUSY`` from cycle t + 2, and the descriptor read raises
 ``arvalid`` in cycle t + 5. The last ``BUSY`` cycle is the second after the
 handshake of the status write response when that response is OKAY, and the
@@ -504,7 +508,8 @@ described by a 32-byte block at ``SEQ1``, little endian like the descriptor.
      - Ignored
 
 The engine reads the block as part of the fetch, in one read of two beats
-right after the descriptor read, when ``MODE`` is 3 or 4 and ``SEQ1`` is
+(two reads of one beat when the block crosses a 4 KiB boundary) right after
+the descriptor read, when ``MODE`` is 3 or 4 and ``SEQ1`` is
 16-byte aligned. It is read once per job, so later changes to it have no
 effect on the job. No other mode reads byte 44 or the block.
 
@@ -701,11 +706,14 @@ bytes from ``IMAGE``. D = 32 H.
    * - EXP
      - ``O_X = O_S + 64 P_ROPE``
      - 4100
-     - ``EXP[1025]``, uint32 holding unsigned 17-bit values
+     - ``EXP[1025]``, uint32 holding unsigned 17-bit values, at most 65,536,
+       and ``EXP[0]`` at least 1
    * - SIGMOID
      - ``O_Y = O_X + 4100``
      - 4100
-     - ``SIGMOID[1025]``, same representation
+     - ``SIGMOID[1025]``, same representation, at most 65,536
+
+Other values give unspecified results.
 
 Within each layer the matrices follow in the order q, k, v, o, gate, up, down.
 Each matrix is stored ``[out][in]`` row major, with shapes D x D for q, k, v
@@ -832,7 +840,10 @@ In a batched job each sequence has its own cache at its own ``KV`` with the
 layout above, and a sequence's records depend only on that sequence.
 
 Within a job each line of the K/V buffer is written at most once, and only
-with its final record. A job that ends with
+with its final record. Every write issued counts, whatever its response.
+Records are written only by steps whose window starts at token 0, so a
+written line holds the record of its layer and position. Which of these lines
+are written is free. A job that ends with
 BAD_TOKEN writes no record. After BAD_TRIT in a matrix of layer l, no record
 of a later layer is written, nor of layer l itself when the faulting matrix is
 K or V. Records of earlier layers that were still queued inside the engine at
@@ -1056,8 +1067,9 @@ stops issuing work, lets every read burst already issued finish, completes
 every write burst already issued on the AW channel, and only then writes the
 status block and raises the interrupt. A write still queued inside the engine
 at that point may be issued or dropped. It counts only if it was issued and
-answered OKAY, and nothing of the job is written after its status block. The
-next descriptor is then taken as usual and runs correctly. The error log keeps
+answered OKAY. A write issued after the fault that the status block does not
+count may hold any value. Nothing of the job is written after its status
+block. The next descriptor is then taken as usual and runs correctly. The error log keeps
 the first error until the host clears it.
 
 Faults of a batched job
@@ -1201,7 +1213,8 @@ cycle. A job is being taken in the cycle in which ``BUSY`` reads 0 and the
 engine finds ``ENABLE`` at 1 and head and tail apart, so a job taken in the
 access cycle of an ``ABORT`` ends with ABORTED within the bound of the
 register access rules. Once a job's status write has been issued on AW, its
-outcome is fixed.
+outcome is fixed. A write is issued in the first cycle in which its
+``AWVALID`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -1254,7 +1267,9 @@ Within a job the engine reads the descriptor once, at the start. It reads
 a byte that the same job wrote only after the write of that byte has
 received its response, so the result does not depend on the order in which
 the memory serves reads and writes. This covers the K/V records and any read
-of a generated token.
+of a generated token. A job reads nothing but its descriptor, sequence
+block, image, token buffer (indices 0 to P + N - 1), random words (0 to
+N - 1), K/V buffer and save area, each rounded out to whole 16-byte beats.
 
 .. list-table::
    :header-rows: 1
@@ -1288,9 +1303,13 @@ Two rings
    * - Requests
      - Outcome
    * - Doorbells of both rings written in back-to-back accesses while the
-       engine is idle, or both rings' first jobs ready to start in one cycle
-     - Both descriptors are read, in either order. Ring 0's job starts
-       first, and ring 1's job gets the units at ring 0's first boundary
+       engine is idle
+     - Both descriptors are read, in either order, and either job may start
+       first. The other job gets the units at the first boundary of the job
+       that started
+   * - Both rings' first jobs ready to start in one cycle
+     - Ring 0's job starts first, and ring 1's job gets the units at ring 0's
+       first boundary
    * - A job of one ring becomes ready while the other session is within a
        turn
      - It waits for that session's next boundary. A job whose descriptor read
@@ -1392,7 +1411,9 @@ resets anything else.
      - Everything returns to its reset state. Bursts in flight are dropped,
        so the memory model must be reset as well
    * - APB access held inside reset or with its setup phase before it
-     - Never completes and has no effect
+     - Completes in the first cycle after reset and acts on the reset
+       registers, so the APB requester must be reset together with the
+       engine
    * - APB access in the first cycle after reset
      - Completes normally
    * - ``rst_n`` while an aborted job drains or its status write is in flight
