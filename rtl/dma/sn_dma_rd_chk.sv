@@ -161,10 +161,14 @@ module sn_dma_rd_chk #(
     end
   end
 
+  // Both past edges must be out of reset, because after a reset of one edge
+  // the two-cycle $past still reads a beat from before it
   a_err_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && $past(
       rst_n, 2
-  ) |-> ((err || ring_err) == $past(
+  )) |-> ((err || ring_err) == $past(
       r_valid && r_resp[1] && !burst_err_seen, 2
   )));
 
