@@ -150,29 +150,34 @@ module tb_axi_mem
   function automatic int load_faults(string path);
     int fd;
     string text;
-    string words[$];
-    fault_t fault;
     fd = $fopen(path, "r");
     if (fd == 0) return -1;
     while ($fgets(
         text, fd
     ) > 0) begin
-      split_words(text, words);
-      if (words.size() < 4 || words[0][0] == "#") continue;
-      fault.resp = words[0] == "DECERR" ? RESP_DECERR : RESP_SLVERR;
-      fault.first = 32'(hex_value(words[1]));
-      fault.last = 32'(hex_value(words[2]));
-      fault.on_read = words[3] == "R" || words[3] == "RBEAT";
-      fault.by_beat = words[3] == "RBEAT";
-      fault.remaining = words.size() > 4 ? int'(decimal_value(words[4])) : -1;
-      fault.skip = words.size() > 5 ? int'(decimal_value(words[5])) : 0;
-      faults.push_back(fault);
-      $display("[axi_mem] %s on %s bursts touching %08h..%08h%s%s", words[0], words[3], fault.first,
-               fault.last, words.size() > 4 ? $sformatf(", first %0d only", fault.remaining) : "",
-               fault.skip != 0 ? $sformatf(" after %0d clean ones", fault.skip) : "");
+      add_fault(text);
     end
     $fclose(fd);
     return faults.size();
+  endfunction
+
+  // one line of errors.txt, a comment or a short line is passed over
+  function automatic void add_fault(string text);
+    string  words [$];
+    fault_t fault;
+    split_words(text, words);
+    if (words.size() < 4 || words[0][0] == "#") return;
+    fault.resp = words[0] == "DECERR" ? RESP_DECERR : RESP_SLVERR;
+    fault.first = 32'(hex_value(words[1]));
+    fault.last = 32'(hex_value(words[2]));
+    fault.on_read = words[3] == "R" || words[3] == "RBEAT";
+    fault.by_beat = words[3] == "RBEAT";
+    fault.remaining = words.size() > 4 ? int'(decimal_value(words[4])) : -1;
+    fault.skip = words.size() > 5 ? int'(decimal_value(words[5])) : 0;
+    faults.push_back(fault);
+    $display("[axi_mem] %s on %s bursts touching %08h..%08h%s%s", words[0], words[3], fault.first,
+             fault.last, words.size() > 4 ? $sformatf(", first %0d only", fault.remaining) : "",
+             fault.skip != 0 ? $sformatf(" after %0d clean ones", fault.skip) : "");
   endfunction
 
   // K/V lines

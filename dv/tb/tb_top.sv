@@ -253,6 +253,12 @@ module tb_top
   longint unsigned reset_at = 0;
   longint unsigned reset_at_write = 0;
   int unsigned reset_hold = RESET_CYCLES;
+  int unsigned first_reset_hold = 0;
+  int unsigned first_reset_edges = 0;
+  bit first_reset_over = 1'b0;
+  bit reset_at_rd_err = 1'b0;
+  longint error_edge = -1;
+  bit error_reset_checked = 1'b0;
   longint unsigned max_cycles = 50_000_000;
   longint unsigned max_rd_bytes = 0;
   longint unsigned min_rd_bytes = 0;
@@ -1137,14 +1143,67 @@ module tb_top
   endtask
 
   always @(posedge clk) begin
+    bit error_beat;
+    error_beat = rst_n && rvalid && rready && rresp != RESP_OKAY;
+    if (reset_at_rd_err && reset_done && error_beat)
+      fail("read error beat after the reset, the job after it must run clean");
     if (!reset_done && !abort_program && ((reset_at != 0 && cycle == reset_at) ||
-        (reset_at_write != 0 && memory.write_bursts == reset_at_write))) begin
+        (reset_at_write != 0 && memory.write_bursts == reset_at_write) ||
+        (reset_at_rd_err && error_beat))) begin
       abort_program = 1'b1;
+      if (reset_at_rd_err) begin
+        error_edge = longint'(cycle);
+        $display("[tb] cycle %0d: read beat answered with RRESP=%0d", cycle, rresp);
+      end
       $display("[tb] cycle %0d: reset with %0d read and %0d write bursts in flight", cycle,
                memory.outstanding_reads(), memory.outstanding_writes());
       $display("METRIC reset_reads_in_flight=%0d", memory.outstanding_reads());
       $display("METRIC reset_writes_in_flight=%0d", memory.outstanding_writes());
     end
+  end
+
+  // The reset must take exactly the reset_hold edges after the error beat,
+  // or the test would pass on a weaker case than it is named for.
+  always @(posedge clk) begin
+    longint distance;
+    distance = longint'(cycle) - error_edge;
+    if (error_edge >= 0 && !error_reset_checked && distance > 0) begin
+      if (rst_n != (distance > longint'(reset_hold))) begin
+        fail($sformatf(
+             "rst_n sampled %0b on edge %0d after the read error beat, low on edges 1 to %0d expected",
+             rst_n,
+             distance,
+             reset_hold
+             ));
+        error_reset_checked = 1'b1;
+      end else if (distance > longint'(reset_hold)) begin
+        error_reset_checked = 1'b1;
+        $display("[tb] cycle %0d: rst_n sampled low on edges 1 to %0d after the error beat", cycle,
+                 reset_hold);
+      end
+    end
+  end
+
+  // power-up reset length
+  always @(posedge clk) begin
+    if (!first_reset_over && !rst_n) first_reset_edges++;
+    else first_reset_over = 1'b1;
+  end
+
+  // memory model empty after every reset, one edge long included
+  logic rst_n_before = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && !rst_n_before && (memory.outstanding_reads() != 0 ||
+        memory.outstanding_writes() != 0 || rvalid || bvalid))
+      fail($sformatf(
+           "memory model still holds %0d read and %0d write bursts after reset, rvalid=%0b bvalid=%0b",
+           memory.outstanding_reads(),
+           memory.outstanding_writes(),
+           rvalid,
+           bvalid
+           ));
+    rst_n_before = rst_n;
   end
 
   // result compare
@@ -1646,6 +1705,31 @@ module tb_top
     $fclose(fd);
     $display("[tb] %0d jobs and %0d fault-free lines for the status count check", jobs.size(),
              count);
+  endfunction
+
+  // The error goes on the first 4 KiB boundary inside the trit section of
+  // job 0. Bursts never cross 4 KiB, so the burst that touches it starts
+  // there and carries weights only.
+  function automatic void add_weight_fault(string kind);
+    longint first;
+    longint last;
+    longint page;
+    if (kind != "SLVERR" && kind != "DECERR") begin
+      fail($sformatf("+weight_err=%s, SLVERR or DECERR expected", kind));
+      return;
+    end
+    if (jobs.size() == 0 || !session_fields) begin
+      fail("+weight_err needs the image fields of job 0 in results.txt");
+      return;
+    end
+    first = longint'(jobs[0].image) + jobs[0].trit_offset;
+    last  = first + longint'(jobs[0].layers) * jobs[0].layer_bytes - 1;
+    page  = (first + 4095) / 4096 * 4096;
+    if (page + 15 > last) begin
+      fail($sformatf("+weight_err: no 4 KiB boundary in the trit section %08h..%08h", first, last));
+      return;
+    end
+    memory.add_fault($sformatf("%s %08h %08h R 1", kind, page, page + 15));
   endfunction
 
   function automatic bit in_span(logic [31:0] first, longint bytes, logic [31:0] start,
@@ -3046,6 +3130,7 @@ module tb_top
 
   initial begin
     string err_file;
+    string weight_err;
     int count;
     bit ok;
 
@@ -3054,6 +3139,9 @@ module tb_top
     void'($value$plusargs("reset_at_write=%d", reset_at_write));
     void'($value$plusargs("reset_cycles=%d", reset_hold));
     if (reset_hold == 0) fail("+reset_cycles must be at least 1");
+    reset_at_rd_err = $test$plusargs("reset_at_rd_err");
+    if ($value$plusargs("first_reset_cycles=%d", first_reset_hold) && first_reset_hold == 0)
+      fail("+first_reset_cycles must be at least 1");
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("max_rd_bytes=%d", max_rd_bytes));
     void'($value$plusargs("min_rd_bytes=%d", min_rd_bytes));
@@ -3096,16 +3184,30 @@ module tb_top
     end else begin
       void'(memory.load_faults({case_dir, "/errors.txt"}));
     end
+    if ($value$plusargs("weight_err=%s", weight_err)) add_weight_fault(weight_err);
     if (failure != "") finish_test("");
 
-    repeat (2) @(negedge clk);
-    reset_engine(RESET_CYCLES);
+    // power-up reset, low from time 0
+    if (first_reset_hold != 0) begin
+      reset_engine(int'(first_reset_hold));
+      $display("[tb] edges with rst_n low in the power-up reset: %0d", first_reset_edges);
+      if (first_reset_edges != first_reset_hold)
+        fail($sformatf(
+             "power-up reset of %0d edges, %0d expected", first_reset_edges, first_reset_hold));
+    end else begin
+      repeat (2) @(negedge clk);
+      reset_engine(RESET_CYCLES);
+    end
     run_program(ok);
 
     // reset under traffic, then the whole program again
-    if (reset_at != 0 || reset_at_write != 0) begin
+    if (reset_at != 0 || reset_at_write != 0 || reset_at_rd_err) begin
       if (!abort_program) begin
-        fail($sformatf("the reset point falls after the program ended at cycle %0d", cycle));
+        fail($sformatf(
+             "the %s falls after the program ended at cycle %0d",
+             reset_at_rd_err ? "read error beat" : "reset point",
+             cycle
+             ));
       end else begin
         reset_done = 1'b1;
         abort_program = 1'b0;
@@ -3142,6 +3244,8 @@ module tb_top
       if (max_wr_bytes != 0 && memory.bytes_written > max_wr_bytes)
         fail($sformatf("%0d bytes written, at most %0d expected", memory.bytes_written, max_wr_bytes
              ));
+      if (reset_at_rd_err && !error_reset_checked)
+        fail("the reset after the read error beat was never checked");
     end
     finish_test("");
   end
