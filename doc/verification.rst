@@ -183,7 +183,10 @@ between AR and the last R beat (the log gives ``max_reads_open``). Bus timing
 comes from ``+seed`` through a splitmix64 generator of its own, independent of
 Verilator's ``--x-initial unique`` and ``--x-assign unique``. An error range
 in ``errors.txt`` answers every beat of a burst that touches it with SLVERR or
-DECERR, or with ``RBEAT`` only the read beats inside the range.
+DECERR, or with ``RBEAT`` only the read beats inside the range. A reset of any
+length, one edge included, drops every burst in flight, and the testbench fails
+a test if the model still holds a burst or drives ``rvalid`` or ``bvalid`` on the
+first edge after reset.
 
 ===============================  ====================================================================================
 Plusarg                          Effect
@@ -199,6 +202,11 @@ Plusarg                          Effect
 ``+reset_at=N``                  Reset engine and memory model in mid-traffic and run the whole program again,
                                  with an APB access in the first cycle after reset
 ``+reset_cycles=N``              Length of that reset in cycles, 4 unless given (1 is the shortest legal reset)
+``+reset_at_rd_err``             Take that reset on the edge after the first read beat answered with an error, and
+                                 fail unless ``rst_n`` is low on exactly the ``+reset_cycles`` edges after it
+``+weight_err=SLVERR``           Answer the first weight burst at a 4 KiB boundary of job 0 with SLVERR (or
+                                 ``DECERR``), once
+``+first_reset_cycles=N``        Length of the power-up reset in cycles, 6 unless given
 ``+first_access``, ``+pprot``    The access after the testbench's own resets, and the value driven on ``pprot``
 ``+log_reads``, ``+log_writes``  A trace of every AR or AW
 ``+min_reads_open=N``            Fail unless N read bursts are open at some point
@@ -422,7 +430,8 @@ Held spills                 ``kv_aw_stall_p5``, ``kv_aw_stall_p15``, ``kv_spill_
 RMSNorm                     ``norm_*`` (Test cases, Chosen rows)
 Image and addresses         ``audit_junk_*``, ``audit_high_addresses_*``, ``audit_ring_modes*``, ``audit_random_ids*``
 Reset                       ``reset_early``, ``reset_write``, ``reset_mid``, ``reset_mid_score``, ``reset_mid_sampled``,
-                            ``reset_att_spill_*``, ``reset_kv_*``, ``audit_reset_*``
+                            ``reset_att_spill_*``, ``reset_kv_*``, ``audit_reset_*``, ``reset_rd_err_*`` and
+                            ``reset_power_one_edge`` (one edge)
 Interrupts and counters     ``irq_race_done``, ``irq_race_error``, ``err_log_race``, ``cnt_*``, ``audit_cnt_cycles``, ``axi_reads_16``,
                             ``*_cycles``, ``counter_bad_descriptor``
 Aborts                      ``abort_*``, ``audit_abort_*``
@@ -884,6 +893,8 @@ Reset                                    ``rst_n`` during traffic               
                                                                                                          ``audit_reset_regs_mid``
 Reset                                    APB access inside or across reset, and just after it            ``audit_reset_access``, ``tb_stub_commands``
 Reset                                    ``rst_n`` with a status write in flight                         ``audit_reset_status_write``
+Reset                                    ``rst_n`` for one edge, right after a read error beat           ``reset_rd_err_slverr``, ``reset_rd_err_decerr``
+Reset                                    ``rst_n`` for one edge at power-up                              ``reset_power_one_edge``
 =======================================  ==============================================================  ==============================================================
 
 ``meet_abort_at_end`` runs ten rounds, each on its own pair of slots after a

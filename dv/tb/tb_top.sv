@@ -1145,7 +1145,7 @@ module tb_top
   always @(posedge clk) begin
     bit error_beat;
     error_beat = rst_n && rvalid && rready && rresp != RESP_OKAY;
-    if (reset_at_rd_err && reset_done && error_beat)
+    if (reset_at_rd_err && error_reset_checked && error_beat)
       fail("read error beat after the reset, the job after it must run clean");
     if (!reset_done && !abort_program && ((reset_at != 0 && cycle == reset_at) ||
         (reset_at_write != 0 && memory.write_bursts == reset_at_write) ||
