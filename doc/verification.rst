@@ -389,6 +389,9 @@ Shared buffers             The reader of ``rings_tokens_r1_to_r0_after`` run by 
                            starting tokens, ring 1's second job of ``rings_overlap_tokens`` moved by one logits  buffer, on ``CNT_BUSY``
                            row in ``results.txt``, a ``CNT_BUSY`` range of ``pair_fault_tokens_r1`` that
                            ends one below its count
+Memory model after reset   Read queue of the memory model kept at reset                                          Fail on the first edge after reset
+Reset after an error beat  Reset taken one cycle late                                                            Fail on the reset timing check
+Clean job after the reset  Weight error left on for every burst                                                  Fail on the error beat after the reset
 =========================  ====================================================================================  ========================================================
 
 Tests by feature
@@ -2585,6 +2588,19 @@ credit it would miss by about 60 cycles. Most of the excess is in the restore,
 which waits for each 64-row block to finish before it reads the next, so the
 read stream pays one memory latency per block. Reading the next block ahead
 would recover about 450 cycles, and has not been done.
+
+Faults across a reset under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fault in ``errors.txt`` with a count answers only that many bursts over the
+whole run, and the reset of ``+reset_at`` does not restore it, so the program
+run after the reset meets no fault and fails its expected status. The byte
+limits ``+max_rd_bytes`` and ``+max_wr_bytes`` also count both runs. No test
+in the list combines ``+reset_at`` with either, except that the
+``reset_rd_err_*`` tests rely on their one error not coming back. A line
+that resets after such a fault needs an error file of its own
+(``+err_file``) that answers the fault again after the reset, and limits that
+cover both runs.
 
 Sign-off runs not repeated
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

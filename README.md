@@ -197,4 +197,5 @@ batched RTL, and its release 1.0 row is gone (Known issues).
 | K/V record checks | The expected K/V lines follow this engine's spill rules, which the interface specification does not fix (doc/verification.rst, Limits of the checks) |
 | CI runs the coverage builds only | Plain and coverage builds were compared on the first 50 top-level tests only (doc/verification.rst, Limits of the checks) |
 | Mutant run time | The eqy proof of mutant row 28 can run out of its 900 s on a heavily loaded machine (doc/verification.rst, Limits of the checks) |
+| Faults across a reset under traffic | A one-shot error of `errors.txt` is not restored by the reset of `+reset_at`, and the byte limits count the runs before and after it, so a test that combines them needs an error file and limits of its own (doc/verification.rst, Limits of the checks) |
 | Table load time | The tables load one entry per cycle through a 16-beat queue at the start of every job (doc/architecture.rst, Table loader) |
