@@ -1800,14 +1800,18 @@ figures and the 39 mutant rows). A gate-level build and test ran beside it for i
 first 27 minutes and a layout for its last 5, so the wall time is above that of
 an idle machine. The CPU figure is above the target of 160 minutes.
 
-The tree with batched jobs was run the same way from a fresh clone, on 8 cores
-with 22 GB available and no other job on the machine. It passed in 33.7
-minutes of wall time and 227 CPU minutes (13,185 s user and 434 s system),
-above both targets. Every stage passed: lint in 1 minute, elaboration in 14,
-formal in 18 (56 of 56 tasks, 33 of 33 planted bugs, 4,466 CPU seconds), and
-the tests in 34 (194 model tests, 12 unit testbenches, 601 of 601 top-level
-tests, 98.1% of 4,587 lines and 96.8% of 2,438 branches, 49 of 49 cover points
-and the 39 mutant rows).
+The tree with batched jobs and the one-edge reset tests was run from a fresh
+clone with an empty HOME and an empty compiler cache, on 8 cores with 23 GB
+available, no other job on the machine and the machine's default ``python3``
+(3.11). It passed in 18.0 minutes of wall time and 121 CPU minutes (6,995 s
+user and 270 s system), inside both targets. Every stage passed: lint in under
+a minute, elaboration in 10, formal in 10 (56 of 56 tasks, 33 of 33 planted
+bugs, 2,525 CPU seconds), and the tests in 18 (194 model tests, 12 unit
+testbenches, 604 of 604 top-level tests, 98.1% of 4,587 lines and 96.8% of
+2,438 branches, 49 of 49 cover points and the 39 mutant rows). An earlier clean
+run of the batched tree without those three tests, on an idle machine of the
+same kind, took 33.7 minutes and 227 CPU minutes, so the margin depends on the
+machine that runs it.
 
 Synthesis
 ---------

@@ -100,7 +100,7 @@ their logs in `build/ci`, and fails when any stage fails.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Logits, tokens and status equal to the model | every one | 601 of 601 top-level tests, 103 of them with batched jobs and 74 with jobs on both rings | `make test COVERAGE=1` |
+| Logits, tokens and status equal to the model | every one | 604 of 604 top-level tests, 103 of them with batched jobs and 74 with jobs on both rings | `make test COVERAGE=1` |
 | Acceptance at four shapes up to the maximum, and a pair of sessions | every logit and token | 21 of 21 tests, one of them with jobs on both rings | `make accept`, two-session RTL |
 | Array busy in BitLinear cycles, prefill at T=256, maximum shape, ring 1 idle | at least 70% | 95.9% | `make perf`, two-session RTL |
 | Cached decode token over its bytes at 16 per cycle, maximum shape, window 256, ring 1 idle | at most 1.25 | 1.09 | `make perf`, two-session RTL |
@@ -116,7 +116,7 @@ their logs in `build/ci`, and fails when any stage fails.
 | Cover points of the test plan | every one | 49 of 49 | `make test COVERAGE=1`, `make coverage-report` |
 | Formal proofs at small sizes, and planted bugs | every task passes, every bug is caught | 56 of 56 tasks, 33 of 33 bugs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 36 killed, 1 equivalent, 2 waived | `make mutants` |
-| Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 33.7 minutes, 227 CPU minutes, on an otherwise idle machine | `.ci/run` |
+| Clean `.ci/run`, eight cores, empty HOME and cache | 30 minutes wall, 160 minutes CPU | 18.0 minutes, 121 CPU minutes, on an otherwise idle machine | `.ci/run` |
 | Worst setup slack after synthesis, full build, WC, 2,220 ps | at least 0 | +200.6 ps, no failing endpoint | `make synth`, two-session RTL |
 | Unit layout at WC and BC | no DRC, no negative slack | spm passes on this tree's RTL, csr, cmd, tmx and wld on the two-session RTL, and 12 pieces on release 1.0 (Place and route) | `make pnr` |
 
@@ -179,7 +179,7 @@ batched RTL, and its release 1.0 row is gone (Known issues).
 | Cycle checks with two rings | The testbench's cycle-exact model follows ring 0 alone, so the two-ring tests check the counters with `+busy_check` only (doc/verification.rst, Limits of the checks) |
 | Both rings completing in one cycle | Reached only in the csr unit test, because on this engine a second status write goes out at least 6 cycles after the first one's response (doc/verification.rst, Limits of the checks) |
 | Soak of two sessions | 300 two-ring draws passed (seeds 51 and 52) before batching was merged, and none since. The draws use no shared buffers (doc/verification.rst, Soak) |
-| CI time | A clean `.ci/run` of this tree on an otherwise idle machine took 33.7 minutes of wall time against 30 and 227 CPU minutes against 160, with the formal stage at 18 minutes of wall time. The batched and two-ring tests added this session (118 top-level tests) and the new formal tasks account for most of the growth (doc/verification.rst, Continuous integration) |
+| CI time | A clean `.ci/run` of this tree took 18.0 minutes and 121 CPU minutes, inside both targets, but an earlier clean run of the batched tree on an idle machine of the same kind took 33.7 minutes and 227 CPU minutes, above both, so the margin depends on the machine (doc/verification.rst, Continuous integration) |
 | RMSNorm at D other than 128 | u = R(8·ΣX², H) + 4295 is our reading of the contract, which the model owners have not confirmed (doc/interface.rst, Arithmetic) |
 | Acceptance at the maximum shape | Each logits row streams the 4 MiB embedding, so these jobs of `make accept` are cut short (doc/verification.rst, Limits of the checks) |
 | Abort proof windows | The abort proofs are bounded and small, and aborts outside their windows rest on `sn_cmd_abort_chk` in simulation (doc/verification.rst, Limits of the checks) |
