@@ -703,8 +703,9 @@ that no top-level test reached before.
 =========================================================================  ==============================================================
 Requests that meet                                                         Test
 =========================================================================  ==============================================================
-Doorbells of both rings back to back, or both jobs ready in one cycle      ``rings_doorbell_pair`` (zero descriptors, both orders), every
-                                                                           ``pair_`` test (ring 0 first), ``cmd`` unit test (one cycle)
+Doorbells of both rings back to back while the engine is idle              ``rings_doorbell_pair`` (zero descriptors, both orders), every
+                                                                           ``pair_`` test (ring 0 first)
+Both rings' first jobs ready to start in one cycle                         ``cmd`` unit test
 A job ready while the other session is within a turn                       Turn check of every two-ring test, ``switch_doorbell_down_*``,
                                                                            ``rings_r1_first_*`` (ring 1 first)
 ``ABORT`` of a parked job, or of one checked and not started               ``pair_abort_parked_r0``, ``pair_abort_parked_r1``,
@@ -2419,9 +2420,6 @@ that ends OK or with BAD_DESCRIPTOR, and the byte counters as 16 bytes per
 beat taken at the ports, which the testbench compares with its memory. It
 leaves the following open, so the two-ring tests check them only as stated:
 
-- ``CNT_CYCLES``, because the cycle figures of the Counters section hold for
-  ring 0 while ring 1 is idle, and nothing gives the last ``BUSY`` cycle of a
-  job while the other ring runs (not checked)
 - ``CNT_BITLINEAR``, which lies between ``CNT_BUSY`` and ``CNT_CYCLES`` (range)
 - ``CNT_BUSY`` of a job that ends ABORTED or with a fault, at most the
   invocations it started (range)
@@ -2430,6 +2428,9 @@ leaves the following open, so the two-ring tests check them only as stated:
 - the bytes a two-ring job reads and writes, because table reloads, saves and
   restores depend on where the switches fall (counters against the beats
   taken, with a maximum only in the ring 1 register cases)
+
+``CNT_CYCLES``, which the Counters section fixes for each ring, is not checked
+with two rings, because the testbench's cycle model follows ring 0 alone.
 
 Spill proof and ``sn_cmd``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2493,8 +2494,9 @@ the first in fetch order (k, v, q, o, gate, up, down), and it reports BAD_TOKEN
 before BAD_TRIT, where the specification says only "first detected". Every
 test plants a single fault, so the second rule decides no result today.
 ``tb_axi_chk`` accepts write data in the same cycle as an ``awvalid`` that has
-not yet been accepted, which reads "issued" in the AXI4 behaviour section of the interface
-specification as the address being driven, not as its handshake.
+not yet been accepted, so it does not check the rule of AXI4 behaviour in the
+interface specification that the first W beat of a burst comes in a cycle
+after its AW handshake.
 
 Spill and F store at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
